@@ -1,0 +1,479 @@
+Joist-VENC unit interfaces
+==========================
+
+This manual gives the ports between the units of jv_venc and the timing of each handshake. Types and widths are those of jv_pkg. Every valid/ready pair transfers in a cycle in which both are high, and a valid, once raised, stays high with its payload stable until the transfer. A fixed-latency read returns its data the given number of cycles after the cycle in which the request is presented, with no handshake.
+
+Common blocks
+-------------
+
+.. list-table:: Wrappers
+   :header-rows: 1
+
+   * - module
+     - parameters
+     - ports
+     - behaviour
+   * - jv_ram_1p
+     - DEPTH, WIDTH
+     - clk_i, en_i, we_i, addr_i, wdata_i, rdata_o
+     - one port, read latency 1, rdata_o holds its value until the next read, a write returns no data
+   * - jv_ram_1r1w
+     - DEPTH, WIDTH
+     - clk_i, wr_en_i, wr_addr_i, wr_data_i, rd_en_i, rd_addr_i, rd_data_o
+     - one write and one read port, read latency 1, a read of the address written in the same cycle returns the old contents
+   * - jv_fifo
+     - WIDTH, DEPTH
+     - clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i, out_valid_o, out_ready_i, out_data_o, count_o
+     - first-word fall-through, in_ready_o low when full
+   * - jv_rst_sync
+     - none
+     - clk_i, rst_ni, rst_no
+     - asynchronous assertion, deassertion after two rising edges
+
+A RAM of more than 4,096 bits is built from ASAP7 fakeram or fakeregfile macros when the define JV_ASAP7 is set, tiled in depth and width from the shapes the platform provides. Otherwise, and in simulation, the wrapper holds the contents in a register array named ``mem_q`` that a testbench can read and write through the hierarchy. RAM contents are not reset.
+
+Top-level wiring
+----------------
+
+jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_huff and jv_pack, and connects them by name as below. The events of all units are gathered into one jv_event_t for jv_regs.
+
+.. list-table:: jv_regs
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - apb_* , loss_*, irq_o
+     - 
+     - 
+     - the top-level ports of the same names
+   * - axi_bvalid_i, axi_bready_o, axi_bresp_i
+     - in, out, in
+     - 
+     - the top-level B channel, accepted once reset has ended
+   * - init_done_o
+     - out
+     - logic
+     - reset sweep finished, every unit gates its ready outputs with it
+   * - sweep_valid_o, sweep_index_o
+     - out
+     - logic, [7:0]
+     - one index per cycle, 0 to 255, for the histogram clear after reset
+   * - frame_start_i
+     - in
+     - logic
+     - pulse from jv_mbuf, the shadow is loaded at the end of this cycle
+   * - frame_open_i
+     - in
+     - logic
+     - from jv_mbuf, locks the quantization bank named in desc_o
+   * - frame_begin_o
+     - out
+     - logic
+     - frame_start_i delayed by one cycle, the first cycle with the new desc_o
+   * - desc_o
+     - out
+     - jv_desc_t
+     - shadowed descriptor of the open frame
+   * - rcp_rd_en_i, rcp_rd_table_i, rcp_rd_col_i
+     - in
+     - logic, logic, [2:0]
+     - reciprocal read of column u of table 0 (luma) or 1 (chroma) in the shadowed bank
+   * - rcp_rd_data_o
+     - out
+     - [7:0][RCP_W-1:0]
+     - latency 1, element v is the reciprocal of entry k = 8v + u
+   * - qt_rd_en_i, qt_rd_table_i, qt_rd_index_i
+     - in
+     - logic, logic, [5:0]
+     - entry read in natural order from the shadowed bank
+   * - qt_rd_data_o
+     - out
+     - [7:0]
+     - latency 1
+   * - event_i
+     - in
+     - jv_event_t
+     - one-cycle event pulses from the units
+   * - slice_bits_valid_i, slice_bits_i
+     - in
+     - logic, [31:0]
+     - from jv_md at the end of each slice
+   * - slice_bytes_valid_i, slice_bytes_i
+     - in
+     - logic, [31:0]
+     - from jv_pack at the end of each slice packet
+   * - build_cycles_valid_i, build_cycles_i
+     - in
+     - logic, [31:0]
+     - from jv_huff at the end of each build
+   * - fb_bound_valid_i, fb_bound_i
+     - in
+     - logic, [31:0]
+     - from jv_md after each frame-start check
+   * - build_busy_i, set_pending_i, cur_set_i
+     - in
+     - logic, logic, jv_set_e
+     - status from jv_huff
+
+.. list-table:: jv_mbuf
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - rec_tvalid_i, rec_tready_o, rec_tdata_i, rec_tlast_i
+     - 
+     - 
+     - the record input
+   * - init_done_i
+     - in
+     - logic
+     - from jv_regs
+   * - frame_start_o
+     - out
+     - logic
+     - pulse, a held start-of-frame header beat starts a frame
+   * - frame_open_o
+     - out
+     - logic
+     - from frame start until frame_done_i, a rejection, or the end of the discard that follows an abort
+   * - desc_i, frame_begin_i
+     - in
+     - 
+     - from jv_regs
+   * - build_busy_i
+     - in
+     - logic
+     - from jv_huff, a frame cannot start while it is high
+   * - frame_done_i
+     - in
+     - logic
+     - pulse from jv_pack, the last beat of the open frame has left
+   * - verdict_valid_i, verdict_reject_i
+     - in
+     - logic, logic
+     - pulse from jv_md after the frame-start check
+   * - abort_i
+     - in
+     - logic
+     - pulse from jv_pack, a parity error ended the frame
+   * - hdr_done_i, md_idle_i, sym_le1_i
+     - in
+     - logic
+     - slice-end gate conditions
+   * - job_valid_o, job_ready_i, job_o
+     - out, in, out
+     - logic, logic, jv_job_t
+     - one job per MCU position of the frame, in raster order, then nothing, or a JOB_ABORT after an abort
+   * - slot_rd_en_i, slot_rd_slot_i, slot_rd_beat_i
+     - in
+     - logic, logic, [4:0]
+     - sample beat read, beat 0 is the first sample beat
+   * - slot_rd_data_o
+     - out
+     - [127:0]
+     - latency 1
+   * - slot_free_i, slot_free_id_i
+     - in
+     - logic, logic
+     - pulse from jv_md, the slot of a JOB_MCU has been read
+   * - ev_short_o, ev_long_o, ev_order_o, ev_cut_o, ev_extra_o
+     - out
+     - logic
+     - event pulses
+
+.. list-table:: jv_md
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - desc_i, frame_begin_i
+     - in
+     - 
+     - from jv_regs
+   * - verdict_valid_o, verdict_reject_o
+     - out
+     - logic
+     - pulse, result of the frame-start check, at least two cycles after frame_begin_i
+   * - job_valid_i, job_ready_o, job_i
+     - 
+     - 
+     - jobs from jv_mbuf
+   * - slot_rd_*, slot_free_*
+     - 
+     - 
+     - record slot access in jv_mbuf
+   * - xfm_in_valid_o, xfm_in_row_o, xfm_in_tag_o
+     - out
+     - logic, [7:0][7:0], jv_xfm_tag_t
+     - one row of eight samples, element x is column x
+   * - xfm_out_valid_i, xfm_out_col_i, xfm_out_u_i, xfm_out_tag_i
+     - in
+     - logic, [7:0][COEF_W-1:0], [2:0], jv_xfm_tag_t
+     - quantized column u, element v is row v
+   * - len_rd_valid_o, len_rd_dflt_o, len_rd_table_o, len_rd_symbol_o
+     - out
+     - [3:0], [3:0], [3:0] jv_table_e, [3:0][7:0]
+     - four length look-up lanes, dflt selects the default set instead of the current one
+   * - len_rd_len_i
+     - in
+     - [3:0][4:0]
+     - latency LEN_LAT, 0 for a symbol outside the table
+   * - pk_mcu_done_i, pk_data_bits_i
+     - in
+     - logic, [31:0]
+     - from jv_pack
+   * - cs_wr_en_o, cs_wr_slot_o, cs_wr_block_o, cs_wr_u_o, cs_wr_col_o
+     - out
+     - logic, logic, [2:0], [2:0], [7:0][COEF_W-1:0]
+     - coefficient slot write, one column per cycle
+   * - cs_free_i
+     - in
+     - [1:0]
+     - from jv_sym, coefficient slots free for writing
+   * - cs_commit_valid_o, cs_commit_ready_i, cs_commit_o
+     - 
+     - logic, logic, jv_mcu_info_t
+     - hand a written slot to jv_sym, slots in strict alternation from slot 0
+   * - md_idle_o
+     - out
+     - logic
+     - no job in hand
+   * - slice_bits_valid_o, slice_bits_o, fb_bound_valid_o, fb_bound_o
+     - out
+     - 
+     - to jv_regs
+   * - ev_reject_o, ev_fallback_o
+     - out
+     - logic
+     - event pulses
+
+.. list-table:: jv_xfm
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - in_valid_i, in_row_i, in_tag_i
+     - in
+     - 
+     - rows y = 0 to 7 of a block in order, one per cycle at most, gaps allowed, no backpressure
+   * - out_valid_o, out_col_o, out_u_o, out_tag_o
+     - out
+     - 
+     - columns u = 0 to 7 of the quantized block in eight consecutive cycles, a fixed number of cycles after the block's last row, tag as given with its rows
+   * - rcp_rd_en_o, rcp_rd_table_o, rcp_rd_col_o, rcp_rd_data_i
+     - 
+     - 
+     - reciprocal reads from jv_regs, table from the tag's chroma bit
+
+.. list-table:: jv_sym
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - desc_i, frame_begin_i
+     - in
+     - 
+     - from jv_regs
+   * - cs_wr_*, cs_free_o, cs_commit_*
+     - 
+     - 
+     - coefficient slots, written by jv_md
+   * - sym_valid_o, sym_ready_i, sym_o
+     - out, in, out
+     - logic, logic, jv_sym_t
+     - symbol stream to jv_pack
+   * - hist_valid_o, hist_ready_i, hist_table_o, hist_symbol_o
+     - out, in, out, out
+     - logic, logic, jv_table_e, [7:0]
+     - one histogram event per SK_CODE symbol, in symbol order
+   * - hist_frame_end_o
+     - out
+     - logic
+     - pulse after the last event of a frame, also after an aborted frame's SK_ABORT
+   * - sym_le1_o
+     - out
+     - logic
+     - at most one committed MCU not yet fully emitted
+
+.. list-table:: jv_huff
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - sweep_valid_i, sweep_index_i
+     - in
+     - 
+     - histogram clear after reset
+   * - desc_i, frame_begin_i
+     - in
+     - 
+     - set selection takes effect at the end of the frame_begin_i cycle
+   * - hist_valid_i, hist_ready_o, hist_table_i, hist_symbol_i, hist_frame_end_i
+     - 
+     - 
+     - histogram events from jv_sym
+   * - parity_err_i
+     - in
+     - logic
+     - pulse from jv_pack
+   * - build_busy_o
+     - out
+     - logic
+     - high from the cycle after hist_frame_end_i of a frame with adaptation until the build and the clear of the bank read are finished
+   * - lk_valid_i, lk_table_i, lk_symbol_i
+     - in
+     - logic, jv_table_e, [7:0]
+     - code look-up in the current set, one per cycle
+   * - lk_code_o, lk_len_o, lk_perr_o
+     - out
+     - [15:0], [4:0], logic
+     - latency LOOKUP_LAT, code right-aligned, parity error flag
+   * - len_rd_*
+     - 
+     - 
+     - four length lanes for jv_md
+   * - dht_rd_en_i, dht_rd_table_i, dht_rd_index_i
+     - in
+     - logic, [1:0], [7:0]
+     - DHT bytes of JPEG table 0 to 3 of the current set, index 0 to 15 are BITS for lengths 1 to 16, then HUFFVAL
+   * - dht_rd_data_o
+     - out
+     - [7:0]
+     - latency DHT_LAT
+   * - dht_count_o
+     - out
+     - [3:0][7:0]
+     - number of HUFFVAL bytes of each JPEG table in the current set
+   * - cur_set_o, set_pending_o, build_cycles_valid_o, build_cycles_o, ev_build_done_o
+     - out
+     - 
+     - status
+
+jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two histogram banks. jv_huff_build reads the bank of the finished frame through jv_huff_hist, clears it, and writes the result into the back half through the ports below.
+
+.. list-table:: jv_huff_build result ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - start_i, half_i
+     - in
+     - logic, logic
+     - pulse, build into the given half of the code table
+   * - busy_o, done_o
+     - out
+     - logic, logic
+     - busy until the last result write and the bank clear, done is a pulse
+   * - code_wr_valid_o, code_wr_table_o, code_wr_symbol_o, code_wr_code_o, code_wr_len_o
+     - out
+     - logic, jv_table_e, [7:0], [15:0], [4:0]
+     - one code table entry per cycle, every symbol of each alphabet
+   * - dht_wr_valid_o, dht_wr_table_o, dht_wr_index_o, dht_wr_data_o
+     - out
+     - logic, jv_table_e, [7:0], [7:0]
+     - BITS and HUFFVAL bytes in the layout of the DHT read port
+   * - hist_rd_*, hist_clr_*
+     - 
+     - 
+     - bank read and clear ports of jv_huff_hist, defined by that unit
+
+.. list-table:: jv_pack
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - desc_i, frame_begin_i
+     - in
+     - 
+     - from jv_regs
+   * - verdict_valid_i, verdict_reject_i
+     - in
+     - 
+     - a passed check starts the frame-header packet
+   * - sym_valid_i, sym_ready_o, sym_i
+     - 
+     - 
+     - symbols from jv_sym
+   * - lk_*, dht_*, qt_rd_*
+     - 
+     - 
+     - table reads
+   * - bs_*
+     - 
+     - 
+     - the bitstream output
+   * - hdr_done_o
+     - out
+     - logic
+     - the frame-header packet of the open frame has left, cleared by frame_begin_i
+   * - frame_done_o
+     - out
+     - logic
+     - pulse when the last beat of a frame has left, for an aborted frame once its terminating symbol has also arrived
+   * - abort_o, ev_parity_o
+     - out
+     - logic
+     - pulse on a parity error, to jv_mbuf and jv_huff and as the event
+   * - pk_mcu_done_o, pk_data_bits_o
+     - out
+     - logic, [31:0]
+     - pulse when the last symbol of an MCU is packed, with D of the open slice through that MCU (specification, section "Rate guard")
+   * - slice_bytes_valid_o, slice_bytes_o
+     - out
+     - 
+     - bytes of each finished slice packet
+   * - ev_frame_done_o
+     - out
+     - logic
+     - event pulse, equal to frame_done_o for frames that were not aborted
+
+Histogram and builder ports
+---------------------------
+
+jv_huff_hist holds two histogram banks. One counts the events of the open frame, and the other holds the counts of the frame before it for the builder. swap_i exchanges the two at the end of its cycle. The builder reads each count of the held bank once and clears it with the same read, so the held bank is zero again when the build ends. Both banks are cleared by the sweep after reset, and hist_ready_o and rd_ready_o stay low until the sweep has reached index 255.
+
+.. list-table:: jv_huff_hist
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - sweep_valid_i, sweep_index_i
+     - in
+     - logic, [7:0]
+     - from jv_regs, clears entry sweep_index_i of every table in both banks
+   * - hist_valid_i, hist_ready_o, hist_table_i, hist_symbol_i
+     - in, out, in, in
+     - logic, logic, jv_table_e, [7:0]
+     - one event per cycle, counted into the counting bank, saturating at 2^24 - 1, events outside the alphabet of the table are dropped
+   * - swap_i
+     - in
+     - logic
+     - pulse, the counting bank becomes the held bank at the end of this cycle, events accepted in this cycle still count into the old counting bank
+   * - rd_valid_i, rd_ready_o, rd_table_i, rd_symbol_i, rd_clear_i
+     - in, out, in, in, in
+     - logic, logic, jv_table_e, [7:0], logic
+     - read of one count of the held bank, with rd_clear_i the entry is set to 0 in the same transfer, ready is low while an event accepted before the last swap is still being counted
+   * - rd_count_valid_o, rd_count_o
+     - out, out
+     - logic, [23:0]
+     - the count, two cycles after the transfer
+
+jv_huff_build drives the read port through hist_rd_valid_o, hist_rd_ready_i, hist_rd_table_o, hist_rd_symbol_o and hist_rd_clear_o, and receives hist_rd_count_valid_i and hist_rd_count_i. It reads every symbol of a table in ascending symbol value with the clear set, one per cycle while ready is high. A swap must not occur while the builder is busy. Counts read while the counting bank still receives events of the same bank are not defined, which is why ready waits for the event pipeline to drain after a swap.

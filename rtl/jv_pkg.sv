@@ -1,0 +1,275 @@
+package jv_pkg;
+
+  // bus widths
+  localparam int unsigned APB_AW = 12;
+  localparam int unsigned APB_DW = 32;
+  localparam int unsigned REC_DW = 128;
+  localparam int unsigned BS_DW = 64;
+  localparam int unsigned BS_KW = BS_DW / 8;
+  localparam int unsigned BS_UW = 32;
+  localparam int unsigned AXI_AW = 40;
+  localparam int unsigned AXI_DW = 128;
+  localparam int unsigned AXI_IDW = 4;
+  localparam int unsigned LOSS_FW = 16;
+  localparam int unsigned LOSS_SW = 9;
+
+  // frame geometry
+  localparam int unsigned MAX_WIDTH = 4096;
+  localparam int unsigned MAX_HEIGHT = 2176;
+  localparam int unsigned DIM_W = 13;
+  localparam int unsigned MCU_W = 10;
+  localparam int unsigned SLICE_W = 9;
+  localparam int unsigned MCU_IDX_W = 18;
+  localparam int unsigned FRAME_NUM_W = 16;
+  localparam int unsigned MAX_BLOCKS = 6;
+  localparam int unsigned BLK_W = 3;
+  localparam int unsigned MAX_BEATS = 24;
+  localparam int unsigned BEAT_W = 5;
+
+  // samples and coefficients
+  localparam int unsigned PIX_W = 8;
+  localparam int unsigned COEF_W = 12;
+  localparam int unsigned DCT_K_W = 19;
+  localparam int unsigned DCT_K_FRAC = 17;
+  localparam int unsigned DCT_R_W = 20;
+  localparam int unsigned DCT_R_FRAC = 8;
+  localparam int unsigned DCT_F_W = 20;
+  localparam int unsigned DCT_F_FRAC = 8;
+  localparam int unsigned Q_W = 8;
+  localparam int unsigned RCP_W = 21;
+  localparam int unsigned RCP_SHIFT = 20;
+  localparam int unsigned QUANT_SHIFT = RCP_SHIFT + DCT_F_FRAC;
+
+  // huffman tables
+  localparam int unsigned NUM_TABLES = 5;
+  localparam int unsigned TBL_W = 3;
+  localparam int unsigned SYM_W = 8;
+  localparam int unsigned CODE_W = 16;
+  localparam int unsigned CLEN_W = 5;
+  localparam int unsigned EXTRA_W = 16;
+  localparam int unsigned LEN_LANES = 4;
+  localparam int unsigned LOOKUP_LAT = 2;
+  localparam int unsigned LEN_LAT = 2;
+  localparam int unsigned DHT_LAT = 2;
+  localparam int unsigned HIST_DEPTH = 256;
+  localparam int unsigned HIST_CNT_W = 24;
+  localparam int unsigned DC_SYMS = 12;
+  localparam int unsigned AC_SYMS = 162;
+  localparam int unsigned SIDE_SYMS = 64;
+
+  // budgets and counters
+  localparam int unsigned BUDGET_W = 32;
+  localparam int unsigned CNT_W = 32;
+  localparam int unsigned SWEEP_LEN = 256;
+
+  // record header fields
+  localparam int unsigned HDR_SOF_BIT = 0;
+  localparam int unsigned HDR_X_LSB = 16;
+  localparam int unsigned HDR_Y_LSB = 32;
+  localparam int unsigned HDR_MVX_LSB = 64;
+  localparam int unsigned HDR_MVY_LSB = 80;
+
+  // register map
+  localparam logic [APB_AW-1:0] REG_ID = 12'h000;
+  localparam logic [APB_AW-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_AW-1:0] REG_SIZE = 12'h008;
+  localparam logic [APB_AW-1:0] REG_SLICE = 12'h00C;
+  localparam logic [APB_AW-1:0] REG_BUDGET = 12'h010;
+  localparam logic [APB_AW-1:0] REG_LAMBDA = 12'h014;
+  localparam logic [APB_AW-1:0] REG_REFRESH = 12'h018;
+  localparam logic [APB_AW-1:0] REG_VRANGE = 12'h01C;
+  localparam logic [APB_AW-1:0] REG_STATUS = 12'h020;
+  localparam logic [APB_AW-1:0] REG_EVENT = 12'h024;
+  localparam logic [APB_AW-1:0] REG_IRQ_EN = 12'h028;
+  localparam logic [APB_AW-1:0] REG_FRAME_NUM = 12'h02C;
+  localparam logic [APB_AW-1:0] REG_CNT_BASE = 12'h040;
+  localparam logic [APB_AW-1:0] REG_SLICE_BITS = 12'h080;
+  localparam logic [APB_AW-1:0] REG_SLICE_BYTES = 12'h084;
+  localparam logic [APB_AW-1:0] REG_SLICE_BYTES_MAX = 12'h088;
+  localparam logic [APB_AW-1:0] REG_BUILD_CYCLES = 12'h08C;
+  localparam logic [APB_AW-1:0] REG_FB_BOUND = 12'h090;
+  localparam logic [APB_AW-1:0] REG_QT_BASE = 12'h400;
+  localparam logic [31:0] ID_VALUE = 32'h4A56_0100;
+
+  typedef enum logic [0:0] {
+    MODE_JPEG = 1'b0,
+    MODE_LINK = 1'b1
+  } jv_mode_e;
+
+  typedef enum logic [1:0] {
+    CF_GRAY = 2'd0,
+    CF_420  = 2'd1,
+    CF_422  = 2'd2,
+    CF_444  = 2'd3
+  } jv_chroma_e;
+
+  typedef enum logic [TBL_W-1:0] {
+    TBL_DC_LUMA   = 3'd0,
+    TBL_AC_LUMA   = 3'd1,
+    TBL_DC_CHROMA = 3'd2,
+    TBL_AC_CHROMA = 3'd3,
+    TBL_SIDE      = 3'd4
+  } jv_table_e;
+
+  // bit positions of the EVENT register and of jv_event_t
+  typedef enum int unsigned {
+    EV_SHORT_REC   = 0,
+    EV_LONG_REC    = 1,
+    EV_ORDER       = 2,
+    EV_CUT_SHORT   = 3,
+    EV_EXTRA_REC   = 4,
+    EV_PARITY      = 5,
+    EV_REJECT      = 6,
+    EV_FALLBACK    = 7,
+    EV_LOSS        = 8,
+    EV_FRAME_DONE  = 9,
+    EV_BUILD_DONE  = 10,
+    EV_AXI_ERR     = 11,
+    NUM_EVENTS     = 12
+  } jv_event_bit_e;
+
+  typedef logic [NUM_EVENTS-1:0] jv_event_t;
+
+  typedef struct packed {
+    jv_mode_e              mode;
+    jv_chroma_e            chroma;
+    logic                  adapt_en;
+    logic                  qbank;
+    logic [DIM_W-1:0]      width;
+    logic [DIM_W-1:0]      height;
+    logic [MCU_W-1:0]      mcu_cols;
+    logic [MCU_W-1:0]      mcu_rows;
+    logic [MCU_W-1:0]      rows_per_slice;
+    logic [BUDGET_W-1:0]   budget;
+    logic [15:0]           lambda;
+    logic [7:0]            refresh_w;
+    logic [7:0]            hrange;
+    logic [7:0]            vrange;
+    logic [FRAME_NUM_W-1:0] frame_num;
+    logic                  valid;
+  } jv_desc_t;
+
+  // record header beat
+  typedef struct packed {
+    logic                  sof;
+    logic [MCU_W-1:0]      mcu_x;
+    logic [MCU_W-1:0]      mcu_y;
+    logic signed [15:0]    mv_x;
+    logic signed [15:0]    mv_y;
+  } jv_rec_hdr_t;
+
+  // one MCU job from jv_mbuf to jv_md
+  typedef enum logic [1:0] {
+    JOB_MCU   = 2'd0,
+    JOB_FILL  = 2'd1,
+    JOB_ABORT = 2'd2
+  } jv_job_kind_e;
+
+  typedef struct packed {
+    jv_job_kind_e          kind;
+    logic                  slot;
+    logic [MCU_W-1:0]      mcu_x;
+    logic [MCU_W-1:0]      mcu_y;
+    logic [SLICE_W-1:0]    slice;
+    logic                  first_in_slice;
+    logic                  last_in_row;
+    logic                  last_in_slice;
+    logic                  last_in_frame;
+    logic [MCU_IDX_W-1:0]  mcus_left;
+    logic signed [15:0]    mv_x;
+    logic signed [15:0]    mv_y;
+  } jv_job_t;
+
+  // coded MCU handed from jv_md to jv_sym
+  typedef enum logic [1:0] {
+    MCU_CODED    = 2'd0,
+    MCU_FALLBACK = 2'd1,
+    MCU_FILL     = 2'd2,
+    MCU_ABORT    = 2'd3
+  } jv_mcu_kind_e;
+
+  typedef struct packed {
+    jv_mcu_kind_e          kind;
+    logic                  slot;
+    logic                  first_in_row;
+    logic                  last_in_row;
+    logic                  last_in_slice;
+    logic                  last_in_frame;
+  } jv_mcu_info_t;
+
+  // transform tag, carried through jv_xfm unchanged
+  typedef struct packed {
+    logic [BLK_W-1:0]      block;
+    logic                  chroma;
+    logic                  last_block;
+  } jv_xfm_tag_t;
+
+  // symbol stream from jv_sym to jv_pack
+  typedef enum logic [1:0] {
+    SK_CODE    = 2'd0,
+    SK_ROW_END = 2'd1,
+    SK_ABORT   = 2'd2,
+    SK_RAW     = 2'd3
+  } jv_sym_kind_e;
+
+  typedef struct packed {
+    jv_sym_kind_e          kind;
+    jv_table_e             table_id;
+    logic [SYM_W-1:0]      symbol;
+    logic [EXTRA_W-1:0]    extra;
+    logic [CLEN_W-1:0]     extra_len;
+    logic                  mcu_last;
+    logic                  slice_last;
+    logic                  frame_last;
+  } jv_sym_t;
+
+  // output packet kinds in TUSER
+  typedef enum logic [3:0] {
+    PKT_JPEG_HEADER = 4'd0,
+    PKT_JPEG_SLICE  = 4'd1,
+    PKT_LINK_HEADER = 4'd2,
+    PKT_LINK_SLICE  = 4'd3
+  } jv_pkt_kind_e;
+
+  typedef struct packed {
+    logic [2:0]             rsvd;
+    logic [SLICE_W-1:0]     slice;
+    logic [FRAME_NUM_W-1:0] frame_num;
+    jv_pkt_kind_e           kind;
+  } jv_tuser_t;
+
+  // table sets selectable in jv_huff
+  typedef enum logic [1:0] {
+    SET_DEFAULT = 2'd0,
+    SET_HALF0   = 2'd1,
+    SET_HALF1   = 2'd2
+  } jv_set_e;
+
+  function automatic logic [BLK_W-1:0] blocks_per_mcu(jv_chroma_e cf);
+    unique case (cf)
+      CF_GRAY: return 3'd1;
+      CF_420:  return 3'd6;
+      CF_422:  return 3'd4;
+      default: return 3'd3;
+    endcase
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] beats_per_mcu(jv_chroma_e cf);
+    unique case (cf)
+      CF_GRAY: return 5'd4;
+      CF_420:  return 5'd24;
+      CF_422:  return 5'd16;
+      default: return 5'd12;
+    endcase
+  endfunction
+
+  function automatic logic block_is_chroma(jv_chroma_e cf, logic [BLK_W-1:0] blk);
+    unique case (cf)
+      CF_GRAY: return 1'b0;
+      CF_420:  return blk >= 3'd4;
+      CF_422:  return blk >= 3'd2;
+      default: return blk >= 3'd1;
+    endcase
+  endfunction
+
+endpackage
