@@ -1,0 +1,45 @@
+# build outputs, one folder per parallel run
+BUILD ?= build
+PYTHON ?= python3
+TOP ?= jv_venc
+FILELIST ?= rtl/jv_venc.f
+SUITES ?= dv/suites.txt
+JOBS ?= 2
+SEED ?= 1
+MUTANTS ?= dv/mutants/table.tsv
+SYNTH_DIR ?= $(abspath $(CURDIR)/../build/synth)
+FLOW_HOME ?= /opt/orfs/flow
+
+VERILATOR ?= verilator
+SLANG ?= slang
+MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
+# a width cast in parameterized code is the same type for some parameter values,
+# and a default arm under unique case keeps outputs assigned for illegal values
+SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
+LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
+
+.PHONY: all lint elab test mutants synth clean
+
+all: lint elab test
+
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_CONTROL) -F $(FILELIST)
+	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -F $(FILELIST)
+	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -DJV_ASAP7 -DSYNTHESIS $(MACRO_MODELS) -F $(FILELIST)
+
+# flop build, then the macro build with the macros as black boxes
+elab:
+	tools/elab.sh $(TOP) $(FILELIST) $(BUILD)/elab
+	tools/elab.sh $(TOP) $(FILELIST) $(BUILD)/elab_asap7 -DJV_ASAP7 $(addprefix --blackboxed-module ,$(basename $(notdir $(MACRO_MODELS)))) $(MACRO_MODELS)
+
+test:
+	$(PYTHON) dv/common/run_suites.py --suites $(SUITES) --build $(abspath $(BUILD))/test --jobs $(JOBS) --seed $(SEED)
+
+mutants:
+	$(PYTHON) tools/run_mutants.py --table $(MUTANTS) --build $(abspath $(BUILD))/mutants
+
+synth:
+	$(MAKE) -C syn FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)
+
+clean:
+	rm -rf $(BUILD)
