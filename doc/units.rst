@@ -267,7 +267,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - out_valid_o, out_col_o, out_u_o, out_tag_o
      - out
      - 
-     - columns u = 0 to 7 of the quantized block in eight consecutive cycles, a fixed number of cycles after the block's last row, tag as given with its rows
+     - columns u = 0 to 7 of the quantized block in eight consecutive cycles, column 0 exactly XFM_LAT (12) cycles after the cycle of the block's last row, tag as given with its rows
    * - rcp_rd_en_o, rcp_rd_table_o, rcp_rd_col_o, rcp_rd_data_i
      - 
      - 
@@ -446,7 +446,7 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
 Histogram and builder ports
 ---------------------------
 
-jv_huff_hist holds two histogram banks. One counts the events of the open frame, and the other holds the counts of the frame before it for the builder. swap_i exchanges the two at the end of its cycle. The builder reads each count of the held bank once and clears it with the same read, so the held bank is zero again when the build ends. Both banks are cleared by the sweep after reset, and hist_ready_o and rd_ready_o stay low until the sweep has reached index 255.
+jv_huff_hist holds two histogram banks. One counts the events of the open frame and the other holds the counts of the finished frame for the builder. swap_i exchanges the two at the end of its cycle, and an event accepted in the same cycle still counts into the old counting bank. Events on the same entry may follow each other in consecutive cycles. The builder reads every count of the held bank once with the clear flag set, so the held bank is zero again when the build ends. The sweep after reset clears both banks, and hist_ready_o and rd_ready_o are low until it has written index 255.
 
 .. list-table:: jv_huff_hist
    :header-rows: 1
@@ -458,22 +458,24 @@ jv_huff_hist holds two histogram banks. One counts the events of the open frame,
    * - sweep_valid_i, sweep_index_i
      - in
      - logic, [7:0]
-     - from jv_regs, clears entry sweep_index_i of every table in both banks
+     - from jv_regs, clears the entries at sweep_index_i in both banks
    * - hist_valid_i, hist_ready_o, hist_table_i, hist_symbol_i
      - in, out, in, in
      - logic, logic, jv_table_e, [7:0]
-     - one event per cycle, counted into the counting bank, saturating at 2^24 - 1, events outside the alphabet of the table are dropped
+     - one event per cycle into the counting bank, counts saturate at 2^24 - 1, an event whose symbol is outside the alphabet of its table is accepted and not counted
    * - swap_i
      - in
      - logic
-     - pulse, the counting bank becomes the held bank at the end of this cycle, events accepted in this cycle still count into the old counting bank
+     - pulse, exchanges the counting and the held bank, must not occur while the builder is busy
    * - rd_valid_i, rd_ready_o, rd_table_i, rd_symbol_i, rd_clear_i
      - in, out, in, in, in
      - logic, logic, jv_table_e, [7:0], logic
-     - read of one count of the held bank, with rd_clear_i the entry is set to 0 in the same transfer, ready is low while an event accepted before the last swap is still being counted
+     - read of one count of the held bank, with rd_clear_i set the entry becomes 0 in the same transfer
    * - rd_count_valid_o, rd_count_o
      - out, out
      - logic, [23:0]
-     - the count, two cycles after the transfer
+     - the count read, two cycles after its transfer
 
-jv_huff_build drives the read port through hist_rd_valid_o, hist_rd_ready_i, hist_rd_table_o, hist_rd_symbol_o and hist_rd_clear_o, and receives hist_rd_count_valid_i and hist_rd_count_i. It reads every symbol of a table in ascending symbol value with the clear set, one per cycle while ready is high. A swap must not occur while the builder is busy. Counts read while the counting bank still receives events of the same bank are not defined, which is why ready waits for the event pipeline to drain after a swap.
+rd_ready_o is low for up to two cycles after a swap, while events accepted before it are still written into the bank that is now held. jv_huff_build drives the read port through hist_rd_valid_o, hist_rd_ready_i, hist_rd_table_o, hist_rd_symbol_o and hist_rd_clear_o and takes the counts from hist_rd_count_valid_i and hist_rd_count_i. It reads the symbols of each table in ascending symbol value, one per cycle, always with the clear flag set. A start_i in the cycle of swap_i is allowed, because the builder issues its first read two cycles later and waits for rd_ready_o.
+
+The builder works on one table at a time in the order of jv_table_e. Its duration does not depend on the counts. It writes BITS to DHT indices 0 to 15 first and then, for each symbol in ascending symbol value, the code table entry together with the symbol's HUFFVAL byte. With rd_ready_o high throughout, a build of all five tables takes 17,055 cycles from start_i to done_o, of which 6,559 go to each AC table.

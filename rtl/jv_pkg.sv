@@ -39,6 +39,7 @@ package jv_pkg;
   localparam int unsigned RCP_W = 21;
   localparam int unsigned RCP_SHIFT = 20;
   localparam int unsigned QUANT_SHIFT = RCP_SHIFT + DCT_F_FRAC;
+  localparam int unsigned XFM_LAT = 12;
 
   // huffman tables
   localparam int unsigned NUM_TABLES = 5;

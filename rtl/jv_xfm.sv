@@ -1,0 +1,225 @@
+`include "jv_assert.svh"
+
+module jv_xfm
+  import jv_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          in_valid_i,
+    input  logic        [7:0][ PIX_W-1:0] in_row_i,
+    input  jv_xfm_tag_t                   in_tag_i,
+    output logic                          out_valid_o,
+    output logic        [7:0][COEF_W-1:0] out_col_o,
+    output logic        [2:0]             out_u_o,
+    output jv_xfm_tag_t                   out_tag_o,
+    output logic                          rcp_rd_en_o,
+    output logic                          rcp_rd_table_o,
+    output logic        [2:0]             rcp_rd_col_o,
+    input  logic        [7:0][ RCP_W-1:0] rcp_rd_data_i
+);
+
+  localparam int unsigned ROW_SHIFT = 9;
+  localparam int unsigned COLUMN_SHIFT = 20;
+  localparam logic [2:0] LAST = 3'd7;
+
+  typedef struct packed {
+    logic [2:0]  index;
+    jv_xfm_tag_t tag;
+  } meta_t;
+
+  localparam int unsigned META_W = $bits(meta_t);
+
+  // row count and level shift
+  logic [2:0] in_row_q;
+  jv_xfm_tag_t block_tag_q;
+  logic [7:0][PIX_W-1:0] shifted;
+  meta_t row_meta_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_row_q <= '0;
+    end else if (in_valid_i) begin
+      in_row_q <= in_row_q + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_row_q == '0) begin
+      block_tag_q <= in_tag_i;
+    end
+  end
+
+  always_comb begin
+    for (int x = 0; x < 8; x++) begin
+      shifted[x] = {~in_row_i[x][PIX_W-1], in_row_i[x][PIX_W-2:0]};
+    end
+  end
+
+  assign row_meta_in = '{index: in_row_q, tag: in_tag_i};
+
+  // row pass
+  logic row_valid;
+  meta_t row_meta;
+  logic [7:0][DCT_R_W-1:0] row_data;
+
+  jv_xfm_row #(
+      .IN_W  (PIX_W),
+      .OUT_W (DCT_R_W),
+      .SHIFT (ROW_SHIFT),
+      .META_W(META_W)
+  ) u_row (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_i),
+      .meta_i (row_meta_in),
+      .data_i (shifted),
+      .valid_o(row_valid),
+      .meta_o (row_meta),
+      .data_o (row_data)
+  );
+
+  // transpose banks
+  // A block's rows fill one bank while the previous block's columns are
+  // read from the other. The eight reads end before the next block can
+  // complete, because its eight rows take at least eight cycles.
+  logic [7:0][DCT_R_W-1:0] bank_q[2][8];
+  logic write_bank_q;
+  logic block_done;
+
+  assign block_done = row_valid && row_meta.index == LAST;
+
+  always_ff @(posedge clk_i) begin
+    if (row_valid) begin
+      bank_q[write_bank_q][row_meta.index] <= row_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_bank_q <= 1'b0;
+    end else if (block_done) begin
+      write_bank_q <= !write_bank_q;
+    end
+  end
+
+  // column read
+  logic read_active_q;
+  logic [2:0] read_column_q;
+  jv_xfm_tag_t read_tag_q;
+  logic [7:0][DCT_R_W-1:0] column_in;
+  meta_t column_meta_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_active_q <= 1'b0;
+      read_column_q <= '0;
+    end else if (block_done) begin
+      read_active_q <= 1'b1;
+      read_column_q <= '0;
+    end else if (read_active_q) begin
+      read_active_q <= read_column_q != LAST;
+      read_column_q <= read_column_q + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (block_done) begin
+      read_tag_q <= row_meta.tag;
+    end
+  end
+
+  always_comb begin
+    for (int y = 0; y < 8; y++) begin
+      column_in[y] = bank_q[!write_bank_q][y][read_column_q];
+    end
+  end
+
+  assign column_meta_in = '{index: read_column_q, tag: read_tag_q};
+
+  // column pass
+  logic column_valid;
+  meta_t column_meta;
+  logic [7:0][DCT_F_W-1:0] column_data;
+
+  jv_xfm_row #(
+      .IN_W  (DCT_R_W),
+      .OUT_W (DCT_F_W),
+      .SHIFT (COLUMN_SHIFT),
+      .META_W(META_W)
+  ) u_column (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(read_active_q),
+      .meta_i (column_meta_in),
+      .data_i (column_in),
+      .valid_o(column_valid),
+      .meta_o (column_meta),
+      .data_o (column_data)
+  );
+
+  // reciprocal read, one cycle ahead of the quantizer
+  assign rcp_rd_en_o = column_valid;
+  assign rcp_rd_table_o = column_meta.tag.chroma;
+  assign rcp_rd_col_o = column_meta.index;
+
+  logic coef_valid_q;
+  meta_t coef_meta_q;
+  logic [7:0][DCT_F_W-1:0] coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_valid_q <= 1'b0;
+    end else begin
+      coef_valid_q <= column_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (column_valid) begin
+      coef_meta_q <= column_meta;
+      coef_q <= column_data;
+    end
+  end
+
+  // quantizer
+  meta_t out_meta;
+
+  jv_xfm_quant #(
+      .META_W(META_W)
+  ) u_quant (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(coef_valid_q),
+      .meta_i (coef_meta_q),
+      .coef_i (coef_q),
+      .rcp_i  (rcp_rd_data_i),
+      .valid_o(out_valid_o),
+      .meta_o (out_meta),
+      .q_o    (out_col_o)
+  );
+
+  assign out_u_o   = out_meta.index;
+  assign out_tag_o = out_meta.tag;
+
+  // checks
+  logic [2:0] write_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_row_q <= '0;
+    end else if (row_valid) begin
+      write_row_q <= write_row_q + 3'd1;
+    end
+  end
+
+  `JV_ASSERT(in_tag_stable_a, in_valid_i && in_row_q != '0 |-> in_tag_i == block_tag_q)
+  `JV_ASSERT(row_order_a, row_valid |-> row_meta.index == write_row_q)
+  `JV_ASSERT(bank_free_a, block_done |-> !read_active_q || read_column_q == LAST)
+  `JV_ASSERT(out_next_a, out_valid_o && out_u_o != LAST |=> out_valid_o && out_u_o == $past
+                         (out_u_o) + 3'd1)
+  `JV_ASSERT(out_first_a, !out_valid_o || out_u_o == LAST |=> !out_valid_o || out_u_o == '0)
+  `JV_ASSERT(out_tag_a, out_valid_o && out_u_o != LAST |=> out_tag_o == $past(out_tag_o))
+  `JV_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
+  `JV_ASSERT_KNOWN(rcp_rd_en_known_a, rcp_rd_en_o)
+
+endmodule
