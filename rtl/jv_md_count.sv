@@ -1,0 +1,456 @@
+`include "jv_assert.svh"
+
+module jv_md_count
+  import jv_pkg::*;
+  import jv_sym_pkg::*;
+#(
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+) (
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  jv_chroma_e                                            chroma_i,
+    input  logic                                                  xfm_out_valid_i,
+    input  logic        [           7:0][ COEF_W-1:0]             xfm_out_col_i,
+    input  logic        [           2:0]                          xfm_out_u_i,
+    input  jv_xfm_tag_t                                           xfm_out_tag_i,
+    input  logic                                                  rx_slot_valid_i,
+    input  logic                                                  rx_slot_i,
+    output logic                                                  rx_done_o,
+    output logic                                                  cs_wr_en_o,
+    output logic                                                  cs_wr_slot_o,
+    output logic        [     BLK_W-1:0]                          cs_wr_block_o,
+    output logic        [           2:0]                          cs_wr_u_o,
+    output logic        [           7:0][ COEF_W-1:0]             cs_wr_col_o,
+    input  logic                                                  job_valid_i,
+    input  jv_job_t                                               job_i,
+    output logic                                                  job_pop_o,
+    output logic        [ LEN_LANES-1:0]                          len_rd_valid_o,
+    output jv_table_e   [ LEN_LANES-1:0]                          len_rd_table_o,
+    output logic        [ LEN_LANES-1:0][  SYM_W-1:0]             len_rd_symbol_o,
+    input  logic        [ LEN_LANES-1:0][ CLEN_W-1:0]             len_rd_len_i,
+    input  logic        [           1:0][DC_SYMS-1:0][CLEN_W-1:0] dc_len_i,
+    input  logic        [           1:0][ CLEN_W-1:0]             eob_len_i,
+    input  logic        [           1:0][ CLEN_W-1:0]             zrl_len_i,
+    input  logic        [MCU_BITS_W-1:0]                          fill_bits_i,
+    output logic                                                  res_valid_o,
+    input  logic                                                  res_ready_i,
+    output jv_job_t                                               res_job_o,
+    output logic        [MCU_BITS_W-1:0]                          res_coded_o,
+    output logic        [MCU_BITS_W-1:0]                          res_fallback_o,
+    output logic                                                  block_done_o,
+    output logic                                                  busy_o
+);
+
+  localparam int unsigned GROUPS = BLOCK_COEFS / LEN_LANES;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned LANE_W = $clog2(LEN_LANES);
+  localparam logic [2:0] LAST_U = 3'd7;
+
+  typedef enum logic {
+    CNT_RUN,
+    CNT_DRAIN
+  } cnt_state_e;
+
+  function automatic logic [PTR_W-1:0] next_entry(logic [PTR_W-1:0] entry);
+    return entry == PTR_W'(DEPTH - 1) ? '0 : entry + 1'b1;
+  endfunction
+
+  // column sizes
+  logic [7:0][SIZE_W-1:0] column_size;
+
+  always_comb begin
+    for (int v = 0; v < 8; v++) begin
+      column_size[v] = value_size(DIFF_W'($signed(xfm_out_col_i[v])));
+    end
+  end
+
+  // count buffer, sizes by zigzag position
+  logic [SIZE_W-1:0] size_q[DEPTH][BLOCK_COEFS];
+  logic [COEF_W-1:0] dc_q[DEPTH];
+  jv_comp_e comp_q[DEPTH];
+  logic last_block_q[DEPTH];
+  logic [DEPTH-1:0] full_q;
+  logic [PTR_W-1:0] rx_entry_q;
+  logic rx_block_end;
+  logic [PTR_W-1:0] count_entry_q;
+  logic count_block_end;
+
+  assign rx_block_end = xfm_out_valid_i && xfm_out_u_i == LAST_U;
+  assign rx_done_o = rx_block_end && xfm_out_tag_i.last_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_entry_q <= '0;
+      full_q <= '0;
+    end else begin
+      if (rx_block_end) begin
+        rx_entry_q <= next_entry(rx_entry_q);
+        full_q[rx_entry_q] <= 1'b1;
+      end
+      if (count_block_end) begin
+        full_q[count_entry_q] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+    logic write;
+
+    assign write = xfm_out_valid_i && rx_entry_q == PTR_W'(e);
+
+    for (genvar z = 1; z < BLOCK_COEFS; z++) begin : g_position
+      always_ff @(posedge clk_i) begin
+        if (write && xfm_out_u_i == 3'(ZIGZAG[z] % 8)) begin
+          size_q[e][z] <= column_size[ZIGZAG[z]/8];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write && xfm_out_u_i == '0) begin
+        dc_q[e] <= xfm_out_col_i[0];
+        comp_q[e] <= block_comp(chroma_i, xfm_out_tag_i.block);
+        last_block_q[e] <= xfm_out_tag_i.last_block;
+      end
+    end
+  end
+
+  // coefficient slot write
+  logic wr_en_q;
+  logic wr_slot_q;
+  logic [BLK_W-1:0] wr_block_q;
+  logic [2:0] wr_u_q;
+  logic [7:0][COEF_W-1:0] wr_col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= 1'b0;
+    end else begin
+      wr_en_q <= xfm_out_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xfm_out_valid_i) begin
+      wr_slot_q  <= rx_slot_i;
+      wr_block_q <= xfm_out_tag_i.block;
+      wr_u_q     <= xfm_out_u_i;
+      wr_col_q   <= xfm_out_col_i;
+    end
+  end
+
+  assign cs_wr_en_o = wr_en_q;
+  assign cs_wr_slot_o = wr_slot_q;
+  assign cs_wr_block_o = wr_block_q;
+  assign cs_wr_u_o = wr_u_q;
+  assign cs_wr_col_o = wr_col_q;
+
+  // count state
+  cnt_state_e state_q;
+  logic fresh_q;
+  logic started_q;
+  logic [GROUPS-1:0] groups_left_q;
+  logic [POS_W-1:0] last_pos_q;
+  logic [NUM_COMPONENTS-1:0][COEF_W-1:0] pred_q;
+  logic [MCU_BITS_W-1:0] coded_acc_q;
+  logic [MCU_BITS_W-1:0] fallback_acc_q;
+  logic result_valid_q;
+  logic pipe_busy;
+
+  // current entry
+  logic [BLOCK_COEFS-1:0][SIZE_W-1:0] sizes;
+  logic [BLOCK_COEFS-1:0] nonzero;
+  logic [GROUPS-1:0] group_mask;
+  logic entry_chroma;
+  jv_comp_e entry_comp;
+
+  always_comb begin
+    sizes[0] = '0;
+    for (int z = 1; z < BLOCK_COEFS; z++) begin
+      sizes[z] = size_q[count_entry_q][z];
+    end
+  end
+
+  assign entry_comp   = comp_q[count_entry_q];
+  assign entry_chroma = entry_comp != COMP_Y;
+
+  always_comb begin
+    for (int z = 0; z < BLOCK_COEFS; z++) begin
+      nonzero[z] = sizes[z] != '0;
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      group_mask[g] = |nonzero[g*LEN_LANES+:LEN_LANES];
+    end
+  end
+
+  // job dispatch
+  logic head_mcu;
+  logic row_start;
+  logic step;
+  logic take_other;
+  logic result_free;
+
+  assign head_mcu = job_valid_i && job_i.kind == JOB_MCU;
+  assign row_start = job_i.mcu_x == '0;
+  assign result_free = !result_valid_q || res_ready_i;
+  assign step = state_q == CNT_RUN && head_mcu && full_q[count_entry_q];
+  assign take_other = state_q == CNT_RUN && job_valid_i && !head_mcu && !pipe_busy && result_free;
+
+  // dc difference
+  logic [NUM_COMPONENTS-1:0][COEF_W-1:0] pred;
+  logic signed [DIFF_W-1:0] dc_diff;
+  logic [SIZE_W-1:0] dc_cat;
+  logic [MCU_BITS_W-1:0] dc_bits;
+  logic [MCU_BITS_W-1:0] eob_bits;
+
+  assign pred = !started_q && row_start ? '0 : pred_q;
+  assign dc_diff = DIFF_W'($signed(dc_q[count_entry_q])) - DIFF_W'($signed(pred[entry_comp]));
+  assign dc_cat = value_size(dc_diff);
+  assign dc_bits = MCU_BITS_W'(dc_len_i[entry_chroma][dc_cat]) + MCU_BITS_W'(dc_cat);
+  assign eob_bits = MCU_BITS_W'(eob_len_i[entry_chroma]);
+
+  // group walk
+  logic [GROUPS-1:0] groups;
+  logic [GROUP_W-1:0] group;
+  logic [GROUPS-1:0] groups_next;
+  logic [POS_W-1:0] last_pos;
+  logic [POS_W-1:0] group_last_pos;
+  logic [LEN_LANES-1:0] lane_valid;
+  logic [LEN_LANES-1:0][SYM_W-1:0] lane_symbol;
+  logic [LEN_LANES-1:0][MCU_BITS_W-1:0] lane_side;
+  logic [MCU_BITS_W-1:0] side_sum;
+
+  assign groups = fresh_q ? group_mask : groups_left_q;
+  assign group = GROUP_W'(lowest_one(BLOCK_COEFS'(groups)));
+  assign groups_next = groups & ~(GROUPS'(1) << group);
+  assign last_pos = fresh_q ? '0 : last_pos_q;
+  assign count_block_end = step && groups_next == '0;
+
+  always_comb begin
+    logic [POS_W-1:0] prev;
+    prev = last_pos;
+    side_sum = '0;
+    for (int i = 0; i < LEN_LANES; i++) begin
+      logic [POS_W-1:0] position;
+      logic [POS_W-1:0] run;
+      position = {group, LANE_W'(i)};
+      run = position - prev - 1'b1;
+      lane_valid[i] = groups != '0 && nonzero[position];
+      lane_symbol[i] = {run[3:0], sizes[position]};
+      lane_side[i] = MCU_BITS_W'(sizes[position]);
+      if (run[4]) begin
+        lane_side[i] = lane_side[i] + MCU_BITS_W'(zrl_len_i[entry_chroma]);
+      end
+      if (run[5]) begin
+        lane_side[i] = lane_side[i] + MCU_BITS_W'({zrl_len_i[entry_chroma], 1'b0});
+      end
+      if (!lane_valid[i]) begin
+        lane_side[i] = '0;
+      end
+      prev = lane_valid[i] ? position : prev;
+      side_sum = side_sum + lane_side[i];
+    end
+    group_last_pos = prev;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CNT_RUN;
+      fresh_q <= 1'b1;
+      started_q <= 1'b0;
+      count_entry_q <= '0;
+      groups_left_q <= '0;
+      last_pos_q <= '0;
+    end else begin
+      if (step) begin
+        started_q <= 1'b1;
+        fresh_q <= count_block_end;
+        groups_left_q <= groups_next;
+        last_pos_q <= group_last_pos;
+        if (count_block_end) begin
+          count_entry_q <= next_entry(count_entry_q);
+          if (last_block_q[count_entry_q]) begin
+            state_q <= CNT_DRAIN;
+          end
+        end
+      end
+      if (job_pop_o) begin
+        state_q   <= CNT_RUN;
+        started_q <= 1'b0;
+      end
+    end
+  end
+
+  // dc predictors, cleared at a row start also by fill jobs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_q <= '0;
+    end else if (step && fresh_q) begin
+      pred_q <= pred;
+      pred_q[entry_comp] <= dc_q[count_entry_q];
+    end else if (take_other && row_start) begin
+      pred_q <= '0;
+    end
+  end
+
+  // length look-up
+  logic [LEN_LANES-1:0] rd_valid_q;
+  jv_table_e [LEN_LANES-1:0] rd_table_q;
+  logic [LEN_LANES-1:0][SYM_W-1:0] rd_symbol_q;
+  logic issue_valid_q;
+  logic [MCU_BITS_W-1:0] issue_side_q;
+  logic [MCU_BITS_W-1:0] issue_fallback_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= '0;
+      issue_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= step ? lane_valid : '0;
+      issue_valid_q <= step;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      for (int i = 0; i < LEN_LANES; i++) begin
+        rd_table_q[i] <= entry_chroma ? TBL_AC_CHROMA : TBL_AC_LUMA;
+      end
+      rd_symbol_q <= lane_symbol;
+      issue_side_q <= side_sum;
+      issue_fallback_q <= '0;
+      if (fresh_q) begin
+        issue_side_q <= side_sum + dc_bits + (nonzero[LAST_POS] ? '0 : eob_bits);
+        issue_fallback_q <= dc_bits + eob_bits;
+      end
+    end
+  end
+
+  assign len_rd_valid_o  = rd_valid_q;
+  assign len_rd_table_o  = rd_table_q;
+  assign len_rd_symbol_o = rd_symbol_q;
+
+  // align the side bits with the returned lengths
+  logic [LEN_LAT-1:0] delay_valid_q;
+  logic [LEN_LAT-1:0][LEN_LANES-1:0] delay_lanes_q;
+  logic [LEN_LAT-1:0][MCU_BITS_W-1:0] delay_side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q[0] <= issue_valid_q;
+      for (int i = 1; i < LEN_LAT; i++) begin
+        delay_valid_q[i] <= delay_valid_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delay_lanes_q[0] <= rd_valid_q;
+    delay_side_q[0]  <= issue_side_q;
+    for (int i = 1; i < LEN_LAT; i++) begin
+      delay_lanes_q[i] <= delay_lanes_q[i-1];
+      delay_side_q[i]  <= delay_side_q[i-1];
+    end
+  end
+
+  logic [MCU_BITS_W-1:0] group_bits;
+  logic total_valid_q;
+  logic [MCU_BITS_W-1:0] total_q;
+
+  always_comb begin
+    group_bits = delay_side_q[LEN_LAT-1];
+    for (int i = 0; i < LEN_LANES; i++) begin
+      if (delay_lanes_q[LEN_LAT-1][i]) begin
+        group_bits = group_bits + MCU_BITS_W'(len_rd_len_i[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_valid_q <= 1'b0;
+    end else begin
+      total_valid_q <= delay_valid_q[LEN_LAT-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    total_q <= group_bits;
+  end
+
+  assign pipe_busy = issue_valid_q || |delay_valid_q || total_valid_q;
+
+  // accumulation and result
+  logic finish;
+  jv_job_t result_job_q;
+  logic [MCU_BITS_W-1:0] result_coded_q;
+  logic [MCU_BITS_W-1:0] result_fallback_q;
+
+  assign finish = state_q == CNT_DRAIN && !pipe_busy && result_free;
+  assign job_pop_o = finish || take_other;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coded_acc_q <= '0;
+      fallback_acc_q <= '0;
+      result_valid_q <= 1'b0;
+    end else begin
+      if (total_valid_q) begin
+        coded_acc_q <= coded_acc_q + total_q;
+      end
+      if (issue_valid_q) begin
+        fallback_acc_q <= fallback_acc_q + issue_fallback_q;
+      end
+      if (finish) begin
+        coded_acc_q <= '0;
+        fallback_acc_q <= '0;
+      end
+      if (job_pop_o) begin
+        result_valid_q <= 1'b1;
+      end else if (res_ready_i) begin
+        result_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_pop_o) begin
+      result_job_q <= job_i;
+      result_coded_q <= '0;
+      result_fallback_q <= '0;
+      if (finish) begin
+        result_coded_q <= coded_acc_q;
+        result_fallback_q <= fallback_acc_q;
+      end else if (job_i.kind == JOB_FILL) begin
+        result_coded_q <= fill_bits_i;
+        result_fallback_q <= fill_bits_i;
+      end
+    end
+  end
+
+  assign res_valid_o = result_valid_q;
+  assign res_job_o = result_job_q;
+  assign res_coded_o = result_coded_q;
+  assign res_fallback_o = result_fallback_q;
+  assign block_done_o = count_block_end;
+  assign busy_o = state_q != CNT_RUN || pipe_busy || result_valid_q;
+
+  // checks
+  `JV_ASSERT_HS(result_hs_a, res_valid_o, res_ready_i, {res_job_o, res_coded_o, res_fallback_o})
+  `JV_ASSERT_NEVER(rx_overrun_a, xfm_out_valid_i && xfm_out_u_i == '0 && full_q[rx_entry_q])
+  `JV_ASSERT_NEVER(rx_orphan_a, xfm_out_valid_i && !rx_slot_valid_i)
+  `JV_ASSERT(column_order_a,
+             xfm_out_valid_i && xfm_out_u_i != LAST_U |=> xfm_out_valid_i && xfm_out_u_i == $past
+             (xfm_out_u_i) + 1'b1)
+  `JV_ASSERT(column_tag_a, xfm_out_valid_i && xfm_out_u_i != '0 |-> $stable(xfm_out_tag_i))
+  `JV_ASSERT_NEVER(
+      last_block_a,
+      rx_block_end && xfm_out_tag_i.last_block != (xfm_out_tag_i.block == blocks_per_mcu(chroma_i
+      ) - 1'b1))
+  `JV_ASSERT_NEVER(dc_range_a, step && fresh_q && dc_cat >= SIZE_W'(DC_SYMS))
+  `JV_ASSERT_NEVER(pipe_overrun_a, step && state_q != CNT_RUN)
+
+endmodule
