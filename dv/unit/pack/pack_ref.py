@@ -1,0 +1,358 @@
+"""Reference packer for the jv_pack testbench, written from the interface manual and the specification.
+
+It covers the frame-header packet ("Frame-header segments"), the slice packets with 0xFF stuffing,
+padding with ones and restart markers ("Bitstream packets"), the data bit count D ("Rate guard")
+and the end of a frame after a parity error ("Errors").
+"""
+
+import heapq
+from dataclasses import dataclass
+
+# symbol kinds and tables as in the unit interface manual
+SK_CODE = 0
+SK_ROW_END = 1
+SK_ABORT = 2
+SK_RAW = 3
+
+TABLE_DC_LUMA = 0
+TABLE_AC_LUMA = 1
+TABLE_DC_CHROMA = 2
+TABLE_AC_CHROMA = 3
+
+CF_GRAY = 0
+CF_420 = 1
+CF_422 = 2
+CF_444 = 3
+
+PKT_HEADER = 0
+PKT_SLICE = 1
+
+DC_ALPHABET = tuple(range(12))
+AC_ALPHABET = tuple([0x00, 0xF0] + [(run << 4) | size for run in range(16) for size in range(1, 11)])
+ALPHABETS = (DC_ALPHABET, AC_ALPHABET, DC_ALPHABET, AC_ALPHABET)
+
+ZIGZAG = (
+    0, 1, 8, 16, 9, 2, 3, 10, 17, 24, 32, 25, 18, 11, 4, 5,
+    12, 19, 26, 33, 40, 48, 41, 34, 27, 20, 13, 6, 7, 14, 21, 28,
+    35, 42, 49, 56, 57, 50, 43, 36, 29, 22, 15, 23, 30, 37, 44, 51,
+    58, 59, 52, 45, 38, 31, 39, 46, 53, 60, 61, 54, 47, 55, 62, 63,
+)
+
+# MCU width, height and blocks (luma blocks first) per chroma format
+MCU_SHAPE = {
+    CF_GRAY: (8, 8, ("Y",)),
+    CF_420: (16, 16, ("Y", "Y", "Y", "Y", "Cb", "Cr")),
+    CF_422: (16, 8, ("Y", "Y", "Cb", "Cr")),
+    CF_444: (8, 8, ("Y", "Cb", "Cr")),
+}
+
+
+@dataclass
+class Sym:
+    kind: int
+    table: int = 0
+    symbol: int = 0
+    extra: int = 0
+    extra_len: int = 0
+    mcu_last: bool = False
+    slice_last: bool = False
+    frame_last: bool = False
+
+    def terminates(self):
+        return self.kind == SK_ABORT or (self.kind == SK_ROW_END and self.frame_last)
+
+
+def tuser(kind, frame, slice_index):
+    return kind | (frame << 4) | (slice_index << 20)
+
+
+def canonical_codes(bits, huffval):
+    """Code and length of every symbol, from BITS and HUFFVAL as in T.81 Annex C."""
+    codes = {}
+    code = 0
+    position = 0
+    for length in range(1, 17):
+        for _ in range(bits[length - 1]):
+            codes[huffval[position]] = (code, length)
+            position += 1
+            code += 1
+        code <<= 1
+    assert position == len(huffval)
+    return codes
+
+
+def random_table(rng, alphabet, count=None, skew=1.0):
+    """A valid BITS/HUFFVAL for a random subset of the alphabet, lengths at most 16, all-ones unused."""
+    while True:
+        size = count if count is not None else rng.randint(2, len(alphabet))
+        symbols = rng.sample(list(alphabet), size)
+        weights = [int(rng.paretovariate(skew) * 8) + 1 for _ in symbols] + [0]
+        heap = [(weight, index, None) for index, weight in enumerate(weights)]
+        heapq.heapify(heap)
+        tag = len(weights)
+        while len(heap) > 1:
+            first = heapq.heappop(heap)
+            second = heapq.heappop(heap)
+            heapq.heappush(heap, (first[0] + second[0], tag, (first, second)))
+            tag += 1
+        lengths = {}
+        stack = [(heap[0], 0)]
+        while stack:
+            (weight, index, children), depth = stack.pop()
+            if children is None:
+                lengths[index] = max(depth, 1)
+            else:
+                stack.append((children[0], depth + 1))
+                stack.append((children[1], depth + 1))
+        if max(lengths.values()) > 16:
+            continue
+        pseudo = len(symbols)
+        # the pseudo-symbol takes the last code of the longest length
+        order = sorted(range(len(symbols)), key=lambda i: (lengths[i], symbols[i]))
+        if lengths[pseudo] != max(lengths.values()):
+            continue
+        bits = [0] * 16
+        for i in order:
+            bits[lengths[i] - 1] += 1
+        huffval = [symbols[i] for i in order]
+        codes = canonical_codes(bits, huffval)
+        longest = max(length for _, length in codes.values())
+        if any(code == (1 << length) - 1 for code, length in codes.values()):
+            continue
+        assert longest <= 16
+        return bits, huffval
+
+
+class TableSet:
+    """Four JPEG tables as BITS/HUFFVAL with their canonical codes."""
+
+    def __init__(self, tables):
+        self.tables = [(list(bits), list(huffval)) for bits, huffval in tables]
+        self.codes = [canonical_codes(bits, huffval) for bits, huffval in self.tables]
+
+    def count(self, table):
+        return len(self.tables[table][1])
+
+    def dht_byte(self, table, index):
+        bits, huffval = self.tables[table]
+        data = bits + huffval
+        return data[index] if index < len(data) else None
+
+    def symbols(self, table):
+        return self.tables[table][1]
+
+
+def mcu_columns(chroma, width):
+    mcu_w = MCU_SHAPE[chroma][0]
+    return (width + mcu_w - 1) // mcu_w
+
+
+def mcu_rows(chroma, height):
+    mcu_h = MCU_SHAPE[chroma][1]
+    return (height + mcu_h - 1) // mcu_h
+
+
+def header_bytes(chroma, width, height, qt_tables, table_set):
+    """The frame-header packet, qt_tables in natural order."""
+    gray = chroma == CF_GRAY
+    out = bytearray(b"\xFF\xD8")
+
+    tables = [0] if gray else [0, 1]
+    dqt = bytearray()
+    for t in tables:
+        dqt.append(t)
+        dqt.extend(qt_tables[t][ZIGZAG[i]] for i in range(64))
+    out += b"\xFF\xDB" + (len(dqt) + 2).to_bytes(2, "big") + dqt
+
+    dht = bytearray()
+    order = [(TABLE_DC_LUMA, 0x00), (TABLE_AC_LUMA, 0x10)]
+    if not gray:
+        order += [(TABLE_DC_CHROMA, 0x01), (TABLE_AC_CHROMA, 0x11)]
+    for table, class_id in order:
+        bits, huffval = table_set.tables[table]
+        dht.append(class_id)
+        dht.extend(bits)
+        dht.extend(huffval)
+    out += b"\xFF\xC4" + (len(dht) + 2).to_bytes(2, "big") + dht
+
+    sampling = {CF_GRAY: 0x11, CF_420: 0x22, CF_422: 0x21, CF_444: 0x11}[chroma]
+    components = [(1, sampling, 0)] if gray else [(1, sampling, 0), (2, 0x11, 1), (3, 0x11, 1)]
+    sof = bytearray([8]) + height.to_bytes(2, "big") + width.to_bytes(2, "big")
+    sof.append(len(components))
+    for ident, factors, qt in components:
+        sof += bytes([ident, factors, qt])
+    out += b"\xFF\xC0" + (len(sof) + 2).to_bytes(2, "big") + sof
+
+    out += b"\xFF\xDD\x00\x04" + mcu_columns(chroma, width).to_bytes(2, "big")
+
+    sos = bytearray([len(components)])
+    for ident, _, _ in components:
+        sos += bytes([ident, 0x00 if ident == 1 else 0x11])
+    sos += b"\x00\x3F\x00"
+    out += b"\xFF\xDA" + (len(sos) + 2).to_bytes(2, "big") + sos
+    return bytes(out)
+
+
+class FrameResult:
+    def __init__(self):
+        self.packets = []
+        self.data_bits = []
+        self.aborted = False
+
+
+def pack_frame(symbols, table_set, frame, abort_at=None):
+    """Slice packets of one frame.
+
+    abort_at is the position in symbols of the SK_CODE symbol whose look-up fails parity.
+    """
+    result = FrameResult()
+    packet = bytearray()
+    bits = []
+    data_bits = 0
+    row = 0
+    slice_index = 0
+
+    def emit_bytes(count_stuffing):
+        nonlocal data_bits
+        while len(bits) >= 8:
+            value = int("".join(str(b) for b in bits[:8]), 2)
+            del bits[:8]
+            packet.append(value)
+            if value == 0xFF:
+                packet.append(0x00)
+                if count_stuffing:
+                    data_bits += 8
+
+    def end_row(marker):
+        if bits:
+            bits.extend([1] * (8 - len(bits)))
+            emit_bytes(False)
+        packet.extend([0xFF, marker])
+
+    def close_packet():
+        nonlocal packet, slice_index, data_bits
+        result.packets.append((tuser(PKT_SLICE, frame, slice_index), bytes(packet)))
+        packet = bytearray()
+        slice_index += 1
+        data_bits = 0
+
+    for position, sym in enumerate(symbols):
+        if sym.kind == SK_ABORT:
+            raise ValueError("SK_ABORT in a stream without a parity error")
+        if sym.kind == SK_ROW_END:
+            end_row(0xD9 if sym.frame_last else 0xD0 + (row % 8))
+            row += 1
+            if sym.slice_last or sym.frame_last:
+                close_packet()
+            if sym.frame_last:
+                break
+            continue
+        if position == abort_at:
+            assert sym.kind == SK_CODE
+            end_row(0xD9)
+            close_packet()
+            result.aborted = True
+            break
+        value, length = 0, 0
+        if sym.kind == SK_CODE:
+            value, length = table_set.codes[sym.table][sym.symbol]
+        value = (value << sym.extra_len) | (sym.extra & ((1 << sym.extra_len) - 1))
+        length += sym.extra_len
+        if length:
+            bits.extend(int(c) for c in format(value, f"0{length}b"))
+        data_bits += length
+        emit_bytes(True)
+        if sym.mcu_last:
+            result.data_bits.append(data_bits)
+    return result
+
+
+def beats(data):
+    """(tdata, tkeep, last) per 64-bit beat, the first byte in bits 7:0."""
+    out = []
+    for start in range(0, len(data), 8):
+        chunk = data[start:start + 8]
+        word = int.from_bytes(bytes(chunk) + bytes(8 - len(chunk)), "little")
+        out.append((word, (1 << len(chunk)) - 1, start + 8 >= len(data)))
+    return out
+
+
+# JPEG-valid symbols from quantized coefficients
+
+def category(value):
+    return abs(value).bit_length()
+
+
+def extra_bits(value, size):
+    return value if value >= 0 else value + (1 << size) - 1
+
+
+def block_symbols(block, predictor, dc_table, ac_table):
+    """Symbols of one 8x8 block (natural order), DC difference against the predictor."""
+    syms = []
+    diff = block[0] - predictor
+    size = category(diff)
+    syms.append(Sym(SK_CODE, dc_table, size, extra_bits(diff, size), size))
+    run = 0
+    last = max((i for i in range(1, 64) if block[ZIGZAG[i]] != 0), default=0)
+    for i in range(1, last + 1):
+        value = block[ZIGZAG[i]]
+        if value == 0:
+            run += 1
+            continue
+        while run >= 16:
+            syms.append(Sym(SK_CODE, ac_table, 0xF0))
+            run -= 16
+        size = category(value)
+        syms.append(Sym(SK_CODE, ac_table, (run << 4) | size, extra_bits(value, size), size))
+        run = 0
+    if last != 63:
+        syms.append(Sym(SK_CODE, ac_table, 0x00))
+    return syms
+
+
+def random_block(rng, density, ac_range=1023):
+    block = [0] * 64
+    dc_range = 1023 if rng.random() < 0.1 else 200
+    block[0] = rng.randint(-dc_range, dc_range)
+    for k in range(1, 64):
+        if rng.random() < density:
+            magnitude = int(min(ac_range, rng.expovariate(1 / 12) + 1))
+            block[k] = magnitude if rng.random() < 0.5 else -magnitude
+    return block
+
+
+def jpeg_frame(rng, chroma, width, height, rows_per_slice, density=0.2):
+    """Symbols of a frame of random quantized blocks and the blocks per component.
+
+    Returns (symbols, blocks) where blocks maps component to a dict (block_row, block_col) -> block.
+    """
+    mcu_w, mcu_h, layout = MCU_SHAPE[chroma]
+    columns = mcu_columns(chroma, width)
+    rows = mcu_rows(chroma, height)
+    luma_w = mcu_w // 8
+    symbols = []
+    blocks = {"Y": {}, "Cb": {}, "Cr": {}}
+    for row in range(rows):
+        predictors = {"Y": 0, "Cb": 0, "Cr": 0}
+        for column in range(columns):
+            luma_index = 0
+            for position, component in enumerate(layout):
+                block = random_block(rng, density)
+                dc_table, ac_table = (0, 1) if component == "Y" else (2, 3)
+                syms = block_symbols(block, predictors[component], dc_table, ac_table)
+                predictors[component] = block[0]
+                if component == "Y":
+                    block_row = row * (mcu_h // 8) + luma_index // luma_w
+                    block_col = column * luma_w + luma_index % luma_w
+                    luma_index += 1
+                else:
+                    block_row, block_col = row, column
+                blocks[component][(block_row, block_col)] = block
+                if position == len(layout) - 1:
+                    syms[-1].mcu_last = True
+                symbols.extend(syms)
+        last_row = row == rows - 1
+        slice_last = (row + 1) % rows_per_slice == 0 or last_row
+        symbols.append(Sym(SK_ROW_END, slice_last=slice_last, frame_last=last_row))
+    return symbols, blocks
