@@ -33,6 +33,7 @@ elab:
 	tools/elab.sh $(TOP) $(FILELIST) $(BUILD)/elab_asap7 -DJV_ASAP7 $(addprefix --blackboxed-module ,$(basename $(notdir $(MACRO_MODELS)))) $(MACRO_MODELS)
 
 test:
+	JV_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 	$(PYTHON) dv/common/run_suites.py --suites $(SUITES) --build $(abspath $(BUILD))/test --jobs $(JOBS) --seed $(SEED)
 
 mutants:

@@ -31,7 +31,7 @@ The MCU path is a chain of decoupled stages. jv_mbuf stores a record in a free s
 Frames and slices
 -----------------
 
-A frame starts when jv_mbuf holds a record header beat with sof set (valid, not yet accepted), the previous frame has left the block, and jv_huff is not building. In that cycle jv_regs copies the registers into the frame's shadow. No record of a frame is checked against the descriptor of another frame. jv_md then checks the frame (section "Rate guard"), and a frame that passes produces its frame-header packet while its records flow in.
+A header beat with sof set is accepted only when the previous frame has left the block, jv_huff is not building and reset has ended. The frame starts in the next cycle, in which jv_regs copies the registers into the frame's shadow. The header and the records that follow are checked only once the shadow is loaded, so no record of a frame is checked against the descriptor of another frame. Records that arrive before the first start-of-frame record after reset are discarded with EVENT.EXTRA_REC. jv_md then checks the frame (section "Rate guard"), and a frame that passes produces its frame-header packet while its records flow in.
 
 The MCU of a frame is 8x8 luma samples for grayscale and 4:4:4, 16x8 for 4:2:2 and 16x16 for 4:2:0. The frame has ceil(WIDTH / MCU width) MCU columns and ceil(HEIGHT / MCU height) MCU rows. A slice is SLICE.ROWS MCU rows, and the last slice of a frame holds the rows that remain. The restart interval is one MCU row, so a restart marker follows every row but the last, and the DC predictors of all components are reset to 0 at the start of every row.
 
@@ -84,7 +84,7 @@ Five tables are kept: luma DC, luma AC, chroma DC, chroma AC and the link mode's
 
 The built-in default set is the set of example tables of T.81 Annex K (tables K.3 to K.6). Its side table codes symbol s as the 7-bit value s. The default set is current after reset.
 
-Each frame counts its symbols into one histogram bank, one count per symbol of each table, saturating at 2^24 - 1. At the end of a frame whose shadowed CTRL.ADAPT is set, jv_huff swaps the banks and builds all five tables from the finished bank, and the next frame does not start until the build is over. The build works per table as follows.
+A frame whose shadowed CTRL.ADAPT is set counts its symbols into one histogram bank, one count per symbol of each table, saturating at 2^24 - 1. A frame with ADAPT clear is not counted, so the counts of a build always come from exactly one frame. At the end of a frame whose shadowed CTRL.ADAPT is set, jv_huff swaps the banks and builds all five tables from the finished bank, and the next frame does not start until the build is over. The build works per table as follows.
 
 1. Every symbol of the alphabet gets the weight of its count plus one, and a pseudo-symbol of weight 0 is added.
 2. The n leaves (alphabet plus pseudo-symbol) are sorted by ascending weight. Leaves of equal weight are in ascending symbol value, and the pseudo-symbol comes first.
@@ -95,7 +95,7 @@ Each frame counts its symbols into one histogram bank, one count per symbol of e
 
 The pseudo-symbol has the largest length and would take the last code of that length, so the all-ones codeword of every table stays unused, as T.81 requires. For BITS counts 0, 2, 1, 3, 3, 2 for lengths 1 to 6 the first codes C(1) to C(6) are 0, 0, 4, 10, 26 and 58.
 
-The built set is written into the back half of the double-buffered code table, each entry with an even parity bit over code and length, and into the back half of the DHT store. It becomes current at the next frame start at which the shadowed CTRL.ADAPT is set, and any later build waits for that. While ADAPT is clear the current set does not change and no build runs. The frame-header packet carries the set that is current for the frame, and every symbol of the frame is coded with it.
+The back half is the half that is not current. While the default set is current, it is the half that the previous build did not write, which makes it half 0 for the first build after reset. The built set is written into the back half of the double-buffered code table, each entry with an even parity bit over code and length, and into the back half of the DHT store. It becomes current at the next frame start at which the shadowed CTRL.ADAPT is set, and any later build waits for that. While ADAPT is clear the current set does not change and no build runs. The frame-header packet carries the set that is current for the frame, and every symbol of the frame is coded with it.
 
 A look-up whose stored parity does not match raises EVENT.PARITY. From the next frame start the default set is current and a built set not yet installed is discarded, until a set built after that frame start replaces it. The default set is held in a constant table and cannot fail parity.
 
@@ -106,7 +106,7 @@ Every slice has the budget BUDGET in bits, counting every byte of its packet. Th
 
   B = BUDGET - 31 R.
 
-The fallback bound F of a table set is the largest cost of one fallback MCU. With b the sum over the MCU's blocks of the largest of len_DC(c) + c over categories c = 0 to 11 and len_AC(EOB), in the block's tables,
+The fallback bound F of a table set is the largest cost of one fallback MCU. For each block take the largest len_DC(c) + c over the categories c = 0 to 11 of the block's DC table, and add len_AC(EOB) of its AC table. With b the sum of these over the MCU's blocks,
 
   F = b + 8 ceil(b / 8),
 
@@ -130,7 +130,7 @@ jv_mbuf knows the next MCU position P of the open frame. A record whose address 
 
 A start-of-frame record always closes the open frame. If positions remain, jv_mbuf raises CUT_SHORT and issues fill MCUs for them, so every restart interval stays exact and the frame ends with EOI. The record then waits as the start of the next frame.
 
-When a code look-up fails parity, jv_pack drops that symbol and every later symbol of the frame, pads the open byte, writes EOI and ends the packet. jv_mbuf issues a JOB_ABORT in place of the frame's remaining jobs, unless its last job has already been issued, and discards the rest of the frame's records with EXTRA_REC. The frame has ended once the abort has passed through jv_md and jv_sym.
+When a code look-up fails parity, jv_pack drops that symbol and every later symbol of the frame, pads the open byte (stuffing it when the padding makes it 0xFF), writes EOI and ends the packet. No FRAME_DONE is raised for such a frame. How many of the frame's MCUs were coded before the failing look-up depends on the timing of the pipeline, so SLICE_BITS and the counts of later record events of an aborted frame are not specified exactly. jv_mbuf issues a JOB_ABORT in place of the frame's remaining jobs, unless its last job has already been issued, and discards the rest of the frame's records with EXTRA_REC. The frame has ended once the abort has passed through jv_md and jv_sym.
 
 No error stops the block. Every slice or frame that ends early is closed with padding and a marker, so the stream stays well formed.
 

@@ -139,7 +139,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - frame_open_o
      - out
      - logic
-     - from frame start until frame_done_i, a rejection, or the end of the discard that follows an abort
+     - from the frame-start cycle until frame_done_i, or until a reject verdict
    * - desc_i, frame_begin_i
      - in
      - 
@@ -223,7 +223,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - len_rd_len_i
      - in
      - [3:0][4:0]
-     - latency LEN_LAT, 0 for a symbol outside the table
+     - latency 2, 0 for a symbol outside the table
    * - pk_mcu_done_i, pk_data_bits_i
      - in
      - logic, [31:0]
@@ -267,7 +267,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - out_valid_o, out_col_o, out_u_o, out_tag_o
      - out
      - 
-     - columns u = 0 to 7 of the quantized block in eight consecutive cycles, column 0 exactly XFM_LAT (12) cycles after the cycle of the block's last row, tag as given with its rows
+     - columns u = 0 to 7 of the quantized block in eight consecutive cycles, column 0 exactly 12 cycles after the cycle of the block's last row, tag as given with its rows
    * - rcp_rd_en_o, rcp_rd_table_o, rcp_rd_col_o, rcp_rd_data_i
      - 
      - 
@@ -339,7 +339,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - lk_code_o, lk_len_o, lk_perr_o
      - out
      - [15:0], [4:0], logic
-     - latency LOOKUP_LAT, code right-aligned, parity error flag
+     - latency 2, code right-aligned, parity error flag
    * - len_rd_*
      - 
      - 
@@ -351,7 +351,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - dht_rd_data_o
      - out
      - [7:0]
-     - latency DHT_LAT
+     - latency 2
    * - dht_count_o
      - out
      - [3:0][7:0]
@@ -386,10 +386,10 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
      - out
      - logic, jv_table_e, [7:0], [7:0]
      - BITS and HUFFVAL bytes in the layout of the DHT read port
-   * - hist_rd_*, hist_clr_*
+   * - hist_rd_*
      - 
      - 
-     - bank read and clear ports of jv_huff_hist, defined by that unit
+     - bank read port of jv_huff_hist with its clear flag, defined by that unit
 
 .. list-table:: jv_pack
    :header-rows: 1
@@ -433,7 +433,7 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
    * - pk_mcu_done_o, pk_data_bits_o
      - out
      - logic, [31:0]
-     - pulse when the last symbol of an MCU is packed, with D of the open slice through that MCU (specification, section "Rate guard")
+     - pulse for every accepted symbol with mcu_last, with D of the open slice through that MCU (specification, section "Rate guard"), also while a frame is dropped after a parity error, when the value is undefined
    * - slice_bytes_valid_o, slice_bytes_o
      - out
      - 
@@ -478,4 +478,4 @@ jv_huff_hist holds two histogram banks. One counts the events of the open frame 
 
 rd_ready_o is low for up to two cycles after a swap, while events accepted before it are still written into the bank that is now held. jv_huff_build drives the read port through hist_rd_valid_o, hist_rd_ready_i, hist_rd_table_o, hist_rd_symbol_o and hist_rd_clear_o and takes the counts from hist_rd_count_valid_i and hist_rd_count_i. It reads the symbols of each table in ascending symbol value, one per cycle, always with the clear flag set. A start_i in the cycle of swap_i is allowed, because the builder issues its first read two cycles later and waits for rd_ready_o.
 
-The builder works on one table at a time in the order of jv_table_e. Its duration does not depend on the counts. It writes BITS to DHT indices 0 to 15 first and then, for each symbol in ascending symbol value, the code table entry together with the symbol's HUFFVAL byte. With rd_ready_o high throughout, a build of all five tables takes 17,055 cycles from start_i to done_o, of which 6,559 go to each AC table.
+The builder works on one table at a time in the order of jv_table_e. For each table it writes BITS to DHT indices 0 to 15 and then, for each symbol in ascending symbol value, the code table entry together with the symbol's HUFFVAL byte. The duration of a build does not depend on the counts. With rd_ready_o high throughout, done_o is high 17,055 cycles after the cycle of start_i, and each AC table takes 6,559 of them.

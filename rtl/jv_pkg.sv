@@ -23,7 +23,6 @@ package jv_pkg;
   localparam int unsigned FRAME_NUM_W = 16;
   localparam int unsigned MAX_BLOCKS = 6;
   localparam int unsigned BLK_W = 3;
-  localparam int unsigned MAX_BEATS = 24;
   localparam int unsigned BEAT_W = 5;
 
   // samples and coefficients
@@ -32,14 +31,12 @@ package jv_pkg;
   localparam int unsigned DCT_K_W = 19;
   localparam int unsigned DCT_K_FRAC = 17;
   localparam int unsigned DCT_R_W = 20;
-  localparam int unsigned DCT_R_FRAC = 8;
   localparam int unsigned DCT_F_W = 20;
   localparam int unsigned DCT_F_FRAC = 8;
   localparam int unsigned Q_W = 8;
   localparam int unsigned RCP_W = 21;
   localparam int unsigned RCP_SHIFT = 20;
   localparam int unsigned QUANT_SHIFT = RCP_SHIFT + DCT_F_FRAC;
-  localparam int unsigned XFM_LAT = 12;
 
   // huffman tables
   localparam int unsigned NUM_TABLES = 5;
@@ -49,9 +46,7 @@ package jv_pkg;
   localparam int unsigned CLEN_W = 5;
   localparam int unsigned EXTRA_W = 16;
   localparam int unsigned LEN_LANES = 4;
-  localparam int unsigned LOOKUP_LAT = 2;
   localparam int unsigned LEN_LAT = 2;
-  localparam int unsigned DHT_LAT = 2;
   localparam int unsigned HIST_DEPTH = 256;
   localparam int unsigned HIST_CNT_W = 24;
   localparam int unsigned DC_SYMS = 12;
@@ -83,13 +78,11 @@ package jv_pkg;
   localparam logic [APB_AW-1:0] REG_EVENT = 12'h024;
   localparam logic [APB_AW-1:0] REG_IRQ_EN = 12'h028;
   localparam logic [APB_AW-1:0] REG_FRAME_NUM = 12'h02C;
-  localparam logic [APB_AW-1:0] REG_CNT_BASE = 12'h040;
   localparam logic [APB_AW-1:0] REG_SLICE_BITS = 12'h080;
   localparam logic [APB_AW-1:0] REG_SLICE_BYTES = 12'h084;
   localparam logic [APB_AW-1:0] REG_SLICE_BYTES_MAX = 12'h088;
   localparam logic [APB_AW-1:0] REG_BUILD_CYCLES = 12'h08C;
   localparam logic [APB_AW-1:0] REG_FB_BOUND = 12'h090;
-  localparam logic [APB_AW-1:0] REG_QT_BASE = 12'h400;
   localparam logic [31:0] ID_VALUE = 32'h4A56_0100;
 
   typedef enum logic [0:0] {

@@ -315,7 +315,7 @@ class Encoder:
         self.current = huffman.DEFAULT_SET
         self.pending = None
         self.parity_pending = False
-        self.front_half = None
+        self.last_built_half = 1
         self.counting = False
         self.histogram = self.empty_histogram()
 
@@ -356,7 +356,6 @@ class Encoder:
             self.parity_pending = False
         elif desc.adapt and self.pending is not None:
             self.current = self.pending
-            self.front_half = int(self.pending.name[-1])
             self.pending = None
 
     def check_frame(self, desc, result):
@@ -470,7 +469,11 @@ class Encoder:
             self.abort_events(result, log, abort_position, cut_short, records_end, len(jobs))
 
         if desc.adapt:
-            back_half = 0 if self.front_half is None else 1 - self.front_half
+            if self.current.name == "default":
+                back_half = 1 - self.last_built_half
+            else:
+                back_half = 1 - int(self.current.name[-1])
+            self.last_built_half = back_half
             self.pending = huffman.build_set(self.histogram, f"half{back_half}")
             result.built_set = self.pending
             self.histogram = self.empty_histogram()

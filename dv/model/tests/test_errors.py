@@ -243,9 +243,10 @@ def test_parity_error(build_dir, rng, table, pick):
     assert state.parity_pending and state.set_pending
     following = state.encode_frame(frame, QT_ONES, clean_records)
     assert following.table_set.name == "default" and following.events["PARITY"] == 0
-    assert state.set_pending and state.pending.name == "half1"
+    # with the default set current, the build goes to the half that the aborted frame's build did not write
+    assert state.set_pending and state.pending.name == "half0"
     again = state.encode_frame(frame, QT_ONES, clean_records)
-    assert again.table_set.name == "half1"
+    assert again.table_set.name == "half0"
     assert_same_coefficients(libjpeg.read_coefficients(again.jpeg, build_dir), again.coefficients())
 
 
@@ -253,12 +254,13 @@ def test_parity_error_without_adapt_keeps_pending_rule(rng):
     state = prepare_built_set(rng, 1)
     frame, clean_records, _ = frame_setup(rng, 1, 32, 32, "smooth")
     state.encode_frame(dict(frame, adapt=True), QT_ONES, clean_records)
+    discarded = state.pending.name
     result = state.encode_frame(frame, QT_ONES, clean_records, parity_fail=(1, 0x00))
     assert result.aborted and result.table_set.name == "half0" and result.events["BUILD_DONE"] == 0
     assert state.set_pending
     following = state.encode_frame(dict(frame, adapt=True), QT_ONES, clean_records)
     assert following.table_set.name == "default"
-    assert state.pending.name == "half1", "a build after the frame start replaces the default set"
+    assert state.pending.name != discarded, "a build after the frame start replaces the default set"
 
 
 def test_parity_needs_a_built_set(rng):

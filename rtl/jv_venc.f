@@ -1,0 +1,41 @@
++incdir+.
+jv_pkg.sv
+jv_sym_pkg.sv
+jv_ram_1p.sv
+jv_ram_1r1w.sv
+jv_fifo.sv
+jv_rst_sync.sv
+jv_regs_div.sv
+jv_regs_qt.sv
+jv_regs.sv
+jv_mbuf.sv
+jv_md_count.sv
+jv_md_feed.sv
+jv_md_guard.sv
+jv_md.sv
+jv_xfm_row.sv
+jv_xfm_quant.sv
+jv_xfm.sv
+jv_sym_load.sv
+jv_sym_scan.sv
+jv_sym.sv
+jv_huff_build_alpha.sv
+jv_huff_build_assign.sv
+jv_huff_build_canon.sv
+jv_huff_build_length.sv
+jv_huff_build_merge.sv
+jv_huff_build_sort.sv
+jv_huff_build_stream.sv
+jv_huff_build.sv
+jv_huff_dht.sv
+jv_huff_hist.sv
+jv_huff_index.sv
+jv_huff_len.sv
+jv_huff_rom.sv
+jv_huff_tbl.sv
+jv_huff.sv
+jv_pack_bits.sv
+jv_pack_hdr.sv
+jv_pack_out.sv
+jv_pack.sv
+jv_venc.sv
