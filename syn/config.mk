@@ -30,6 +30,9 @@ JV_MACROS ?= fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach macro,$(JV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(JV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
+# the default Huffman set is a constant table of up to 10,752 bits that maps to logic,
+# and make elab fails on any writable array over 4,096 bits outside the macros
+export SYNTH_MEMORY_MAX_BITS = 10752
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan

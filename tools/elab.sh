@@ -19,11 +19,16 @@ yosys -q -l "$out/elab.log" -p "
   tee -o $out/latches.txt select -list t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr t:\$_DLATCH_* t:\$_SR_*
   select -assert-none t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr t:\$_DLATCH_* t:\$_SR_*
   check -assert
+  memory_collect
   write_json $out/elab.json
 "
 
 # a variable that nothing assigns reaches the netlist as a constant x buffer
-python3 - "$out/elab.json" "$top" <<'PY'
+macro_build=0
+case " $* " in *" -DJV_ASAP7 "*) macro_build=1 ;; esac
+
+# in the macro build a writable array over 4,096 bits must have become a macro
+python3 - "$out/elab.json" "$top" "$macro_build" <<'PY'
 import json
 import sys
 
@@ -40,8 +45,17 @@ for cell in module["cells"].values():
             undriven.add(names.get(bit, str(bit)))
 for name in sorted(undriven):
     print(f"elab: undriven {name}")
+large = []
+for name, cell in module["cells"].items():
+    if cell["type"] == "$mem_v2":
+        bits = int(cell["parameters"]["WIDTH"], 2) * int(cell["parameters"]["SIZE"], 2)
+        writable = int(cell["parameters"]["WR_PORTS"], 2) > 0
+        if sys.argv[3] == "1" and writable and bits > 4096:
+            large.append(f"{name} ({bits} bits)")
+for name in large:
+    print(f"elab: array outside the RAM macros: {name}")
 cells = len(module["cells"])
 print(f"elab: {sys.argv[2]} flattened to {cells} cells, no latch, loop or driver problem"
-      if not undriven else f"elab: {len(undriven)} undriven nets")
-sys.exit(1 if undriven or cells == 0 else 0)
+      if not (undriven or large) else f"elab: {len(undriven)} undriven nets, {len(large)} large arrays")
+sys.exit(1 if undriven or large or cells == 0 else 0)
 PY
