@@ -18,7 +18,7 @@ MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
 
-.PHONY: all lint elab test mutants synth clean
+.PHONY: all lint elab test test-long mutants synth clean
 
 all: lint elab test
 
@@ -35,6 +35,10 @@ elab:
 test:
 	JV_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 	$(PYTHON) dv/common/run_suites.py --suites $(SUITES) --build $(abspath $(BUILD))/test --jobs $(JOBS) --seed $(SEED)
+
+# the full 4096x2176 frames, outside CI
+test-long:
+	$(PYTHON) dv/common/run_suites.py --suites dv/suites_long.txt --build $(abspath $(BUILD))/test-long --jobs $(JOBS) --seed $(SEED)
 
 mutants:
 	$(PYTHON) tools/run_mutants.py --table $(MUTANTS) --build $(abspath $(BUILD))/mutants

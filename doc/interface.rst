@@ -353,7 +353,7 @@ The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. A transfer to an address with PADDR[1:0] not zero, or to an address not listed, completes with PSLVERR and reads 0. Reserved bits read 0 and ignore writes. Every transfer other than a successful QT write has exactly one wait state, so PREADY rises in the second access-phase cycle. A read returns the value the register held one cycle before PREADY.
+Registers are 32 bits wide at word addresses. A transfer to an address with PADDR[1:0] not zero, or to an address not listed, completes with PSLVERR and reads 0. A write to a read-only register completes without error and changes nothing. Reserved bits read 0 and ignore writes. Every transfer other than a successful QT write has exactly one wait state, so PREADY rises in the second access-phase cycle. A read returns the value the register held one cycle before PREADY.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -503,6 +503,8 @@ Registers are 32 bits wide at word addresses. A transfer to an address with PADD
      - a write response other than OKAY was accepted
 
 Quantization entries are 8 bits wide, one per word. The entry for bank b, table t and natural index k (row v, column u, k = 8v + u) is at 0x400 + 4(128b + 64t + k). A write of 0 completes with PSLVERR and changes nothing. A write to the bank named by the shadowed QBANK while a frame is open completes with PSLVERR and changes nothing. A successful write holds PREADY low while the block computes the entry's reciprocal, so PREADY rises in the 23rd access-phase cycle. A QT write that reaches the bank check also takes these 23 cycles before its PSLVERR. A read returns the entry in bits 7:0.
+
+An EVENT bit is set two cycles after the cycle in which its cause occurs, and ``irq_o`` follows EVENT and IRQ_EN one cycle later.
 
 Writes to CTRL, SIZE, SLICE, BUDGET, LAMBDA, REFRESH and VRANGE take effect at the next frame start, when they are copied into the frame's shadow. STATUS.FRAME_OPEN is high from a frame's start until its last packet has left, for an aborted frame too, or until the verdict when it is rejected. The frame number is taken at frame start and increments at every frame start, rejected frames included, wrapping at 16 bits.
 

@@ -30,6 +30,8 @@ Common blocks
      - clk_i, rst_ni, rst_no
      - asynchronous assertion, deassertion after two rising edges
 
+The code table of jv_huff is ``u_huff.u_code.g_half[h].u_ram`` for half h. Its word holds the parity bit in bit 21, the code in bits 20:5 and the length in bits 4:0, at the index of the table's base (0 luma DC, 12 luma AC, 174 chroma DC, 186 chroma AC, 348 side) plus the symbol's position: the category for DC, EOB at 0, ZRL at 1 and run x 10 + size + 1 for AC, and the symbol value for the side table. Tests reach it through ``mem_q``.
+
 A RAM of more than 4,096 bits is built from ASAP7 fakeram or fakeregfile macros when the define JV_ASAP7 is set, tiled in depth and width from the shapes the platform provides. Otherwise, and in simulation, the wrapper holds the contents in a register array named ``mem_q`` that a testbench can read and write through the hierarchy. RAM contents are not reset.
 
 Top-level wiring

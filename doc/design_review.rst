@@ -1,0 +1,120 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had not written it, working concrete cases through the plan. A second reading of the plan against the requirements added the cases R2-1 to R2-6. Each finding below gives the failing case in brief, its severity, the fix, and the test or run that covers it. Tests are named as suite and test, and every suite runs under ``make test`` unless the row says otherwise.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - With three MCUs queued ahead of a slice's last record, the slice's TLAST leaves about 1,500 cycles after that record, and a small slice could wait behind a 40,000-cycle table build.
+     - high
+     - jv_mbuf holds the final beat of a slice's last record until the frame header has left, jv_md is idle and jv_sym holds at most one MCU.
+     - top_regs: SliceLatency (all-nonzero 4:2:0 MCUs behind a full pipeline, slices of one and two MCUs, worst 788 cycles against 1,200). The link part is not built yet.
+   * - DR-2
+     - The next frame's records were length-checked against the previous frame's descriptor during a drain, so a format or size change raised false errors.
+     - high
+     - A start-of-frame header is accepted only after the previous frame has left and the build has finished, and the shadow is loaded before any record of the frame is checked.
+     - top_frames: BackToBack (frames switching chroma format and size with no gap between records, no error event, output equal to the model's).
+   * - DR-3
+     - An inter candidate costed before the previous decision used the wrong predictors, so counted and packed bits differed.
+     - medium
+     - Link residual DC is coded directly, and context-dependent symbols are recounted after the decision.
+     - Not covered: link mode is not built.
+   * - DR-4
+     - With a quantizer entry of 1, link residuals fall outside JPEG's DC and AC categories.
+     - high
+     - Link frames require every entry to be at least 2, and a frame with an entry of 1 is rejected.
+     - Not covered: link mode is not built. JPEG residuals are bounded by the transform and stay inside the categories (xfm suite asserts q fits its width).
+   * - DR-5
+     - A slice of 69,632 MCUs does not fit DRI's 16-bit field.
+     - medium
+     - The restart interval is one MCU row, with RSTn after every row, inside slices too.
+     - top_frames: Wide4096 (4096-wide frames in every chroma format at one and two MCU rows, libjpeg-turbo and ffmpeg). The full 4096x2176 frame runs in the long suite (make test-long), outside CI.
+   * - DR-6
+     - One refresh record served two frames, so a column next to the band could read dirty reference data.
+     - high
+     - Each column keeps its refresh record for the reference frame and for the current frame.
+     - Not covered: recovery is not built.
+   * - DR-7
+     - A lost header whose set was already replaced left the reference uninvalidated.
+     - high
+     - A lost header counts as the loss of every slice of its frame.
+     - Not covered: recovery is not built.
+   * - DR-8
+     - A frame cut short by the next start-of-frame record never completed and hung the block.
+     - high
+     - A start-of-frame record closes the open frame, and the missing MCUs are coded as fill MCUs before EOI.
+     - top_frames: CutShort (cuts mid-row and mid-slice in every chroma format, no hang, libjpeg-turbo, output equal to the model's).
+   * - DR-9
+     - The fallback bound did not follow the chroma format or the table set, so an admitted budget could be overrun.
+     - high
+     - F is computed at every frame start for the current and the default set, the frame check uses the larger, and the guard uses the frame's set.
+     - top_frames: BudgetLimits (grayscale to 4:2:0 switch at the limit, a switch between a built and the default set at the limit, no slice over budget).
+   * - DR-10
+     - Row invalidation did not follow intra chains below the lost rows.
+     - medium
+     - Rows widen by the vertical range per elapsed frame and then down to the end of the slice.
+     - Not covered: recovery is not built.
+   * - DR-11
+     - A parity error left a short restart interval and a later slice met the same entry.
+     - medium
+     - In JPEG mode a parity error pads the open row and ends the frame with EOI, and the default set is current from the next frame.
+     - top_frames: ParityError, top_review: ParityMidFrame, pack: test_parity_abort. The link part is not built yet.
+   * - DR-12
+     - Budgets that were recomputed and hold: the build at one merge step per cycle, output bandwidth with stuffing, the link average and the intra chain.
+     - none
+     - none needed
+     - huff: build cycles (17,055 for the five tables, 32,795 for five 163-leaf tables, target 40,000), pack: test_throughput (55.9 bits per cycle of stuffed output sustained). The link figures are not measured yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - After reset or a size change, the first link frame could predict from a frame store that the decoder does not share.
+     - high
+     - An intra frame is required after reset and after every change of the link frame size, until one is accepted and coded (specification, section "Link mode rules").
+     - Not built. Test plan: a link frame after reset and after a size change must be intra.
+   * - R2-2
+     - A rejected link frame consumed the pending invalid rows and advanced the refresh records without coding anything.
+     - high
+     - Rejection is decided first, and pending rows, the forced-intra request and the refresh band change only for an accepted frame (specification, section "Link mode rules").
+     - Not built for link mode. The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
+   * - R2-3
+     - A record without TLAST swallowed the next record, and every later record then counted as out of order.
+     - high
+     - jv_mbuf resynchronizes on the header address. Skipped positions become fill MCUs and the record is coded in place (specification, section "Errors").
+     - top_frames: RecordErrors (a record with its TLAST removed in every chroma format, output equal to the model's).
+   * - R2-4
+     - A loss report was mapped to rows with the current frame's slice height and vector range instead of the lost frame's.
+     - medium
+     - Slice height and vertical range are kept for the current and the four previous frames (specification, section "Link mode rules").
+     - Not built. Test plan: reports across a change of slice height and of vertical range.
+   * - R2-5
+     - The guard did not reserve the restart markers inside a slice, so a one-slice 4096x2176 frame could overrun by about 542 bytes.
+     - high
+     - B subtracts 31 bits for every row end of the slice, and U counts only data bits (specification, section "Rate guard").
+     - top_review: BudgetManyRows (one slice of every row at the admission limit, detailed and stuffing-heavy content), top_frames: RandomBudgets.
+   * - R2-6
+     - With adaptation off, a parity error in the kept set truncated every later frame.
+     - medium
+     - After a parity error the default set is current from the next frame start in both modes until a newly built set replaces it.
+     - top_review: ParityAdaptOff.
