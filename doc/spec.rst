@@ -95,7 +95,7 @@ A frame whose shadowed CTRL.ADAPT is set counts its symbols into one histogram b
 
 The pseudo-symbol has the largest length and would take the last code of that length, so the all-ones codeword of every table stays unused, as T.81 requires. For BITS counts 0, 2, 1, 3, 3, 2 for lengths 1 to 6 the first codes C(1) to C(6) are 0, 0, 4, 10, 26 and 58.
 
-The back half is the half that is not current. While the default set is current, it is the half that the previous build did not write, which makes it half 0 for the first build after reset. The built set is written into the back half of the double-buffered code table, each entry with an even parity bit over code and length, and into the back half of the DHT store. It becomes current at the next frame start at which the shadowed CTRL.ADAPT is set, and any later build waits for that. While ADAPT is clear the current set does not change and no build runs. The frame-header packet carries the set that is current for the frame, and every symbol of the frame is coded with it.
+The back half is the half that is not current. While the default set is current, it is the half that the previous build did not write, which makes it half 0 for the first build after reset. The built set is written into the back half of the double-buffered code table, each entry with an even parity bit over code and length, and into the back half of the DHT store. It becomes current at the next frame start at which the shadowed CTRL.ADAPT is set, and any later build waits for that. While ADAPT is clear the current set does not change and no build runs. A rejected frame selects its set at frame start like any other frame, so a pending set is installed when its ADAPT is set. The frame-header packet carries the set that is current for the frame, and every symbol of the frame is coded with it.
 
 A look-up whose stored parity does not match raises EVENT.PARITY. From the next frame start the default set is current and a built set not yet installed is discarded, until a set built after that frame start replaces it. The default set is held in a constant table and cannot fail parity.
 
