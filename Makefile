@@ -23,6 +23,7 @@ LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
 all: lint elab test
 
 lint:
+	for file in $(wildcard rtl/*.sv dv/top/*.sv dv/unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_CONTROL) -F $(FILELIST)
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -F $(FILELIST)
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -DJV_ASAP7 -DSYNTHESIS $(MACRO_MODELS) -F $(FILELIST)

@@ -107,49 +107,49 @@ package jv_pkg;
 
   // bit positions of the EVENT register and of jv_event_t
   typedef enum int unsigned {
-    EV_SHORT_REC   = 0,
-    EV_LONG_REC    = 1,
-    EV_ORDER       = 2,
-    EV_CUT_SHORT   = 3,
-    EV_EXTRA_REC   = 4,
-    EV_PARITY      = 5,
-    EV_REJECT      = 6,
-    EV_FALLBACK    = 7,
-    EV_LOSS        = 8,
-    EV_FRAME_DONE  = 9,
-    EV_BUILD_DONE  = 10,
-    EV_AXI_ERR     = 11,
-    NUM_EVENTS     = 12
+    EV_SHORT_REC  = 0,
+    EV_LONG_REC   = 1,
+    EV_ORDER      = 2,
+    EV_CUT_SHORT  = 3,
+    EV_EXTRA_REC  = 4,
+    EV_PARITY     = 5,
+    EV_REJECT     = 6,
+    EV_FALLBACK   = 7,
+    EV_LOSS       = 8,
+    EV_FRAME_DONE = 9,
+    EV_BUILD_DONE = 10,
+    EV_AXI_ERR    = 11,
+    NUM_EVENTS    = 12
   } jv_event_bit_e;
 
   typedef logic [NUM_EVENTS-1:0] jv_event_t;
 
   typedef struct packed {
-    jv_mode_e              mode;
-    jv_chroma_e            chroma;
-    logic                  adapt_en;
-    logic                  qbank;
-    logic [DIM_W-1:0]      width;
-    logic [DIM_W-1:0]      height;
-    logic [MCU_W-1:0]      mcu_cols;
-    logic [MCU_W-1:0]      mcu_rows;
-    logic [MCU_W-1:0]      rows_per_slice;
-    logic [BUDGET_W-1:0]   budget;
-    logic [15:0]           lambda;
-    logic [7:0]            refresh_w;
-    logic [7:0]            hrange;
-    logic [7:0]            vrange;
+    jv_mode_e               mode;
+    jv_chroma_e             chroma;
+    logic                   adapt_en;
+    logic                   qbank;
+    logic [DIM_W-1:0]       width;
+    logic [DIM_W-1:0]       height;
+    logic [MCU_W-1:0]       mcu_cols;
+    logic [MCU_W-1:0]       mcu_rows;
+    logic [MCU_W-1:0]       rows_per_slice;
+    logic [BUDGET_W-1:0]    budget;
+    logic [15:0]            lambda;
+    logic [7:0]             refresh_w;
+    logic [7:0]             hrange;
+    logic [7:0]             vrange;
     logic [FRAME_NUM_W-1:0] frame_num;
-    logic                  valid;
+    logic                   valid;
   } jv_desc_t;
 
   // record header beat
   typedef struct packed {
-    logic                  sof;
-    logic [MCU_W-1:0]      mcu_x;
-    logic [MCU_W-1:0]      mcu_y;
-    logic signed [15:0]    mv_x;
-    logic signed [15:0]    mv_y;
+    logic               sof;
+    logic [MCU_W-1:0]   mcu_x;
+    logic [MCU_W-1:0]   mcu_y;
+    logic signed [15:0] mv_x;
+    logic signed [15:0] mv_y;
   } jv_rec_hdr_t;
 
   // one MCU job from jv_mbuf to jv_md
@@ -160,18 +160,18 @@ package jv_pkg;
   } jv_job_kind_e;
 
   typedef struct packed {
-    jv_job_kind_e          kind;
-    logic                  slot;
-    logic [MCU_W-1:0]      mcu_x;
-    logic [MCU_W-1:0]      mcu_y;
-    logic [SLICE_W-1:0]    slice;
-    logic                  first_in_slice;
-    logic                  last_in_row;
-    logic                  last_in_slice;
-    logic                  last_in_frame;
-    logic [MCU_IDX_W-1:0]  mcus_left;
-    logic signed [15:0]    mv_x;
-    logic signed [15:0]    mv_y;
+    jv_job_kind_e         kind;
+    logic                 slot;
+    logic [MCU_W-1:0]     mcu_x;
+    logic [MCU_W-1:0]     mcu_y;
+    logic [SLICE_W-1:0]   slice;
+    logic                 first_in_slice;
+    logic                 last_in_row;
+    logic                 last_in_slice;
+    logic                 last_in_frame;
+    logic [MCU_IDX_W-1:0] mcus_left;
+    logic signed [15:0]   mv_x;
+    logic signed [15:0]   mv_y;
   } jv_job_t;
 
   // coded MCU handed from jv_md to jv_sym
@@ -183,19 +183,19 @@ package jv_pkg;
   } jv_mcu_kind_e;
 
   typedef struct packed {
-    jv_mcu_kind_e          kind;
-    logic                  slot;
-    logic                  first_in_row;
-    logic                  last_in_row;
-    logic                  last_in_slice;
-    logic                  last_in_frame;
+    jv_mcu_kind_e kind;
+    logic         slot;
+    logic         first_in_row;
+    logic         last_in_row;
+    logic         last_in_slice;
+    logic         last_in_frame;
   } jv_mcu_info_t;
 
   // transform tag, carried through jv_xfm unchanged
   typedef struct packed {
-    logic [BLK_W-1:0]      block;
-    logic                  chroma;
-    logic                  last_block;
+    logic [BLK_W-1:0] block;
+    logic             chroma;
+    logic             last_block;
   } jv_xfm_tag_t;
 
   // symbol stream from jv_sym to jv_pack
@@ -207,14 +207,14 @@ package jv_pkg;
   } jv_sym_kind_e;
 
   typedef struct packed {
-    jv_sym_kind_e          kind;
-    jv_table_e             table_id;
-    logic [SYM_W-1:0]      symbol;
-    logic [EXTRA_W-1:0]    extra;
-    logic [CLEN_W-1:0]     extra_len;
-    logic                  mcu_last;
-    logic                  slice_last;
-    logic                  frame_last;
+    jv_sym_kind_e       kind;
+    jv_table_e          table_id;
+    logic [SYM_W-1:0]   symbol;
+    logic [EXTRA_W-1:0] extra;
+    logic [CLEN_W-1:0]  extra_len;
+    logic               mcu_last;
+    logic               slice_last;
+    logic               frame_last;
   } jv_sym_t;
 
   // output packet kinds in TUSER

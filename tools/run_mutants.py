@@ -68,13 +68,33 @@ def apply(row, rtl):
     path = rtl / Path(row["file"]).relative_to("rtl")
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    current = lines[index].split("//", 1)[0].strip()
+    current = lines[index].split("//", 1)[0].strip() if index < len(lines) else None
     if current != row["old"]:
-        return False
+        # a line that moved is still the drawn line when its text is unique in the file
+        matches = [number for number, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
+
+
+def prove(row, script, folder, timeout):
+    """Equivalence of the mutated copy with the product by the row's eqy script."""
+    shutil.copytree(REPO / "rtl", folder / "rtl")
+    if not apply(row, folder / "rtl"):
+        return "stale: line changed since the draw"
+    text = (REPO / script).read_text().replace("@GOLD@", str(REPO / "rtl")).replace("@GATE@", str(folder / "rtl"))
+    (folder / "mutant.eqy").write_text(text)
+    with open(folder / "eqy.log", "w") as log:
+        try:
+            code = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=folder, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "equivalence undecided (time-out)"
+    return "killed (proved equivalent)" if code == 0 else "equivalence not proved"
 
 
 def main():
@@ -118,6 +138,8 @@ def main():
         suite, testcase = split_test(row)
         if not suite:
             return row, "no test assigned"
+        if suite == "eqy":
+            return row, prove(row, testcase, build / row["id"], args.timeout)
         if suite not in suites:
             return row, f"unknown suite {suite}"
         if baseline_verdict[(suite, testcase)] != "pass":
@@ -147,11 +169,13 @@ def main():
     (build / "report.tsv").write_text("\n".join(report) + "\n")
 
     killed = sum(result.startswith("killed") for _, result in outcomes)
+    proved = sum(result == "killed (proved equivalent)" for _, result in outcomes)
     for kind in ("control", "datapath"):
         subset = [result for row, result in outcomes if row["kind"] == kind]
         kills = sum(result.startswith("killed") for result in subset)
         print(f"{kind}: {kills} of {len(subset)} killed")
-    print(f"{killed} killed, {len(outcomes) - killed} not killed, of {len(outcomes)} mutants")
+    print(f"{killed} killed ({proved} of them proved equivalent), {len(outcomes) - killed} not killed, "
+          f"of {len(outcomes)} mutants")
     return 0 if killed == len(outcomes) else 1
 
 

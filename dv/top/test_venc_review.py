@@ -307,6 +307,44 @@ class BudgetManyRows(BudgetTest):
 
 
 @pyuvm.test()
+class BudgetShortLastSlice(BudgetTest):
+    """A last slice one row shorter than the others runs its guard with its own row count, at a tight budget."""
+
+    watchdog_cycles = 1_000_000
+
+    CASES = [
+        (0, 32, 120, 8, "random"),
+        (1, 32, 240, 8, "random"),
+        (3, 24, 56, 4, "max"),
+    ]
+
+    async def body(self):
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [ANNEX_K_LUMA, ANNEX_K_CHROMA]]
+        await self.program_qt(banks)
+        self.bs.set_backpressure("random")
+        tight_last = 0
+        for chroma, width, height, rows, content in self.CASES:
+            spec = FrameSpec(width, height, chroma, rows_per_slice=rows, content=content, rng=self.np_rng,
+                             qtables=banks[0])
+            columns, mcu_rows = spec.mcu_grid()
+            last_rows = mcu_rows - rows * (len(spec.slices()) - 1)
+            assert len(spec.slices()) >= 2 and last_rows == rows - 1, f"{spec.label()}: last slice is not short"
+            limit = self.limit_of(spec)
+            for budget in (limit, limit + 31, limit + 2 * 31 * rows):
+                spec.budget = budget
+                label = f"{spec.label()} {content} budget {budget} (limit {limit})"
+                result, packets = await self.budget_frame(spec, label)
+                assert not result.rejected, f"{label}: rejected"
+                last_kinds = result.mcu_kinds[-last_rows * columns:]
+                if "fallback" in last_kinds and "coded" in last_kinds:
+                    tight_last += 1
+                self.logger.info(f"{label}: last slice {last_kinds.count('fallback')} fallbacks of "
+                                 f"{len(last_kinds)}, {8 * len(packets[-1][1])} bits")
+        assert tight_last >= 3, f"only {tight_last} frames had a last slice with both coded and fallback MCUs"
+
+
+@pyuvm.test()
 class RejectedFrameKeepsState(ReviewTest):
     """A frame rejected for its budget emits nothing; the set it installs and the frame numbers follow the model."""
 
