@@ -42,7 +42,7 @@ test-long:
 	$(PYTHON) dv/common/run_suites.py --suites dv/suites_long.txt --build $(abspath $(BUILD))/test-long --jobs $(JOBS) --seed $(SEED)
 
 mutants:
-	$(PYTHON) tools/run_mutants.py --table $(MUTANTS) --build $(abspath $(BUILD))/mutants
+	$(PYTHON) tools/run_mutants.py --table $(MUTANTS) --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 synth:
 	$(MAKE) -C syn FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)

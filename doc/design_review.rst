@@ -18,8 +18,8 @@ First review
    * - DR-1
      - With three MCUs queued ahead of a slice's last record, the slice's TLAST leaves about 1,500 cycles after that record, and a small slice could wait behind a 40,000-cycle table build.
      - high
-     - jv_mbuf holds the final beat of a slice's last record until the frame header has left, jv_md is idle and jv_sym holds at most one MCU.
-     - top_regs: SliceLatency (all-nonzero 4:2:0 MCUs behind a full pipeline, slices of one and two MCUs, worst 788 cycles against 1,200). The link part is not built yet.
+     - jv_mbuf holds a slice's last record at the port until the frame header has left, jv_md is idle and jv_sym holds at most one MCU. The whole record is held, because a short record can end on any beat.
+     - top_regs: SliceLatency (all-nonzero 4:2:0 MCUs behind a full pipeline, slices of one and two MCUs, worst 764 cycles against 1,200), top_review: SliceLatencyShortLast (the last record of every slice cut short, worst 402 cycles). The link part is not built yet.
    * - DR-2
      - The next frame's records were length-checked against the previous frame's descriptor during a drain, so a format or size change raised false errors.
      - high

@@ -527,4 +527,4 @@ Requests that meet
    * - a loss report is accepted in the frame-start cycle
      - it is counted, the order is free in this release because a report has no other effect
    * - a start-of-frame record is presented while the previous frame is still in flight
-     - the record waits with TREADY low until the previous frame has left and its table build has finished
+     - the header beat is accepted into jv_mbuf's header register (specification, section "Frames and slices") and held there, and the sample beats wait with TREADY low until the previous frame has left and its table build has finished

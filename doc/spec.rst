@@ -31,7 +31,7 @@ The MCU path is a chain of decoupled stages. jv_mbuf stores a record in a free s
 Frames and slices
 -----------------
 
-A header beat with sof set is accepted only when the previous frame has left the block, jv_huff is not building and reset has ended. The frame starts in the next cycle, in which jv_regs copies the registers into the frame's shadow. The header and the records that follow are checked only once the shadow is loaded, so no record of a frame is checked against the descriptor of another frame. Records that arrive before the first start-of-frame record after reset are discarded with EVENT.EXTRA_REC. jv_md then checks the frame (section "Rate guard"), and a frame that passes produces its frame-header packet while its records flow in.
+Once reset has ended, jv_mbuf accepts a header beat into its header register whenever that register is empty, with one exception for the last MCU of a slice given below. The sample beats of the record are accepted once the header has been checked and the record can be stored or discarded. A record at the next MCU position with a free slot is checked in the cycle of its header beat, so its sample beats can follow without a gap. While the next MCU position of the open frame is the last of its slice, jv_mbuf accepts no beat, other than those of a record being discarded, until the condition of section "Latency" holds. A header with sof set is held until the previous frame has left the block and jv_huff is not building. The frame starts in the cycle after the first cycle in which both hold, which can be the cycle of the header's acceptance, and jv_regs copies the registers into the frame's shadow in the cycle of the start. The header and the records that follow are checked only once the shadow is loaded, so no record of a frame is checked against the descriptor of another frame. Records that arrive before the first start-of-frame record after reset are discarded with EVENT.EXTRA_REC. jv_md then checks the frame (section "Rate guard"), and a frame that passes produces its frame-header packet while its records flow in.
 
 The MCU of a frame is 8x8 luma samples for grayscale and 4:4:4, 16x8 for 4:2:2 and 16x16 for 4:2:0. The frame has ceil(WIDTH / MCU width) MCU columns and ceil(HEIGHT / MCU height) MCU rows. A slice is SLICE.ROWS MCU rows, and the last slice of a frame holds the rows that remain. The restart interval is one MCU row, so a restart marker follows every row but the last, and the DC predictors of all components are reset to 0 at the start of every row.
 
@@ -137,7 +137,7 @@ No error stops the block. Every slice or frame that ends early is closed with pa
 Latency
 -------
 
-jv_mbuf holds the final beat of a slice's last record until the frame-header packet of the frame has left, jv_md is idle and jv_sym has at most one MCU in hand. The last MCU then waits behind at most one MCU of symbols, so its slice's TLAST leaves within 1,200 cycles of the acceptance of that beat.
+jv_mbuf accepts no beat of a slice's last record, its header included, until the frame-header packet of the frame has left, jv_md is idle, jv_sym has at most one MCU in hand and no job waits in jv_mbuf. The whole record is held, not only its final beat, because a short record can end on any beat. The last MCU then waits behind at most one MCU of symbols, so its slice's TLAST leaves within 1,200 cycles of the acceptance of the record's last beat.
 
 Link mode rules
 ---------------

@@ -24,6 +24,13 @@
 `define JV_ASSERT_HS(name, valid, ready, payload) \
   `JV_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(payload))
 
+// combinational check for modules without a clock, taken once the inputs have settled
+`define JV_ASSERT_COMB(name, cond) \
+  always_comb begin \
+    name : assert final ($isunknown(cond) || (cond)) \
+    else $error("assertion %m failed"); \
+  end
+
 `define JV_COVER(name, prop) \
   /* verilator lint_off SYNCASYNCNET */ \
   name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop)); \
@@ -36,6 +43,7 @@
 `define JV_ASSERT_NEVER(name, cond)
 `define JV_ASSERT_KNOWN(name, sig)
 `define JV_ASSERT_HS(name, valid, ready, payload)
+`define JV_ASSERT_COMB(name, cond)
 `define JV_COVER(name, prop)
 
 `endif

@@ -1,3 +1,5 @@
+`include "jv_assert.svh"
+
 module jv_huff_build_alpha
   import jv_pkg::*;
 (
@@ -35,5 +37,7 @@ module jv_huff_build_alpha
       end
     endcase
   end
+
+  `JV_ASSERT_COMB(ascending_a, last_o || next_o > symbol_i)
 
 endmodule

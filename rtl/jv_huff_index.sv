@@ -1,3 +1,5 @@
+`include "jv_assert.svh"
+
 module jv_huff_index
   import jv_pkg::*;
 #(
@@ -77,5 +79,7 @@ module jv_huff_index
 
   // an invalid symbol reads entry 0, which the caller masks
   assign index_o = valid_o ? base + offset : '0;
+
+  `JV_ASSERT_COMB(index_range_a, !valid_o || index_o < INDEX_W'(412))
 
 endmodule

@@ -43,6 +43,7 @@ module jv_mbuf
 
   localparam int unsigned SLOT_DEPTH = 2 ** (BEAT_W + 1);
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef enum logic [1:0] {
     FRAME_IDLE,
@@ -110,14 +111,34 @@ module jv_mbuf
   assign at_frame_end = at_row_end && pos_y_q == last_row_q;
   assign mcus_left = slice_left_q < frame_left_q ? slice_left_q : frame_left_q;
 
-  // header in hand, either the frame's own start-of-frame header, taken at
-  // frame start and checked once the verdict is known, or the presented beat
-  logic pend_q;
-  logic pend_last_q;
-  logic [MCU_W-1:0] pend_x_q;
-  logic [MCU_W-1:0] pend_y_q;
-  logic signed [15:0] pend_mv_x_q;
-  logic signed [15:0] pend_mv_y_q;
+  // state
+  frame_state_e frame_state_q;
+  phase_e phase_q;
+  logic ready_q;
+  logic frame_start_q;
+  logic frame_open_q;
+  logic noted_q;
+  logic abort_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic write_slot_q;
+  logic next_slot_q;
+  logic [1:0] slot_busy_q;
+  logic [1:0] slot_issued_q;
+  logic signed [15:0] mv_x_q;
+  logic signed [15:0] mv_y_q;
+  logic accept;
+
+
+  // header in hand, the beat being accepted or the header register, which
+  // holds a header until its record can proceed
+  logic hdr_q;
+  logic hdr_sof_q;
+  logic hdr_last_q;
+  logic [MCU_W-1:0] hdr_x_q;
+  logic [MCU_W-1:0] hdr_y_q;
+  logic signed [15:0] hdr_mv_x_q;
+  logic signed [15:0] hdr_mv_y_q;
+  logic head_port;
   logic head_valid;
   logic head_sof;
   logic head_last;
@@ -129,17 +150,19 @@ module jv_mbuf
   logic in_here;
   logic in_ahead;
 
+  assign head_port = accept && phase_q == PHASE_HEADER;
+
   always_comb begin
-    if (pend_q) begin
+    if (hdr_q) begin
       head_valid = 1'b1;
-      head_sof = 1'b0;
-      head_last = pend_last_q;
-      head_x = pend_x_q;
-      head_y = pend_y_q;
-      head_mv_x = pend_mv_x_q;
-      head_mv_y = pend_mv_y_q;
+      head_sof = hdr_sof_q;
+      head_last = hdr_last_q;
+      head_x = hdr_x_q;
+      head_y = hdr_y_q;
+      head_mv_x = hdr_mv_x_q;
+      head_mv_y = hdr_mv_y_q;
     end else begin
-      head_valid = rec_tvalid_i;
+      head_valid = head_port;
       head_sof = rec_tdata_i[HDR_SOF_BIT];
       head_last = rec_tlast_i;
       head_x = rec_tdata_i[HDR_X_LSB+:MCU_W];
@@ -153,38 +176,29 @@ module jv_mbuf
   assign in_here = head_x == pos_x_q && head_y == pos_y_q;
   assign in_ahead = !in_outside && (head_y > pos_y_q || (head_y == pos_y_q && head_x > pos_x_q));
 
-  // state
-  frame_state_e frame_state_q;
-  phase_e phase_q;
-  logic frame_start_q;
-  logic frame_open_q;
-  logic noted_q;
-  logic abort_q;
-  logic [BEAT_W-1:0] beat_q;
-  logic write_slot_q;
-  logic next_slot_q;
-  logic [1:0] slot_busy_q;
-  logic [1:0] slot_issued_q;
-  logic signed [15:0] mv_x_q;
-  logic signed [15:0] mv_y_q;
-
   // job queue
   logic queue_ready;
-  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
   logic gate_open;
   logic can_complete;
   logic final_beat;
   logic alloc_slot;
-  logic hold;
 
   assign gate_open = hdr_done_i && md_idle_i && sym_le1_i && queue_count == '0;
   assign can_complete = queue_ready && (!at_slice_end || gate_open);
   assign final_beat = beat_q == last_beat_q;
   assign alloc_slot = slot_busy_q[next_slot_q] ? !next_slot_q : next_slot_q;
-  assign hold = !init_done_i || abort_q;
+
+  // every beat of a slice's last record waits for the gate, the header too,
+  // because any of them can carry the record's tlast. the gate inputs come
+  // straight from flops, so tready still sees no record input
+  logic slice_hold;
+
+  assign slice_hold = frame_state_q == FRAME_RUN && phase_q != PHASE_DROP && at_slice_end && !gate_open;
+  assign rec_tready_o = ready_q && init_done_i && !slice_hold;
+  assign accept = rec_tvalid_i && rec_tready_o;
 
   // intake decisions
-  logic ready;
   logic push;
   jv_job_kind_e push_kind;
   logic start_frame;
@@ -202,7 +216,6 @@ module jv_mbuf
   phase_e phase_d;
 
   always_comb begin
-    ready = 1'b0;
     push = 1'b0;
     push_kind = JOB_FILL;
     start_frame = 1'b0;
@@ -231,7 +244,7 @@ module jv_mbuf
           phase_d = PHASE_DROP;
         end
       end
-    end else if (!hold) begin
+    end else if (init_done_i) begin
       unique case (phase_q)
         PHASE_HEADER: begin
           if (head_valid && frame_state_q == FRAME_RUN) begin
@@ -246,7 +259,7 @@ module jv_mbuf
               end
             end else if (in_here) begin
               if (head_last) begin
-                if (can_complete) begin
+                if (queue_ready) begin
                   take_header = 1'b1;
                   push = 1'b1;
                   ev_short = 1'b1;
@@ -264,37 +277,30 @@ module jv_mbuf
           end else if (head_valid && frame_state_q == FRAME_IDLE) begin
             if (head_sof) begin
               start_frame = !frame_open_q && !build_busy_i;
-              take_header = start_frame;
             end else begin
               take_header = 1'b1;
               ev_extra = 1'b1;
               phase_d = head_last ? PHASE_HEADER : PHASE_DROP;
             end
           end
-          ready = take_header && !pend_q;
         end
         PHASE_SAMPLE: begin
-          if (rec_tvalid_i && (final_beat || rec_tlast_i)) begin
-            if (can_complete) begin
-              ready = 1'b1;
-              push  = 1'b1;
-              if (final_beat && rec_tlast_i) begin
-                push_kind = JOB_MCU;
-              end else begin
-                release_slot = 1'b1;
-              end
-              ev_short = !final_beat;
-              ev_long  = !rec_tlast_i;
-              phase_d  = rec_tlast_i ? PHASE_HEADER : PHASE_DROP;
+          if (accept && (final_beat || rec_tlast_i)) begin
+            push = 1'b1;
+            if (final_beat && rec_tlast_i) begin
+              push_kind = JOB_MCU;
+            end else begin
+              release_slot = 1'b1;
             end
-          end else if (rec_tvalid_i) begin
-            ready = 1'b1;
+            ev_short = !final_beat;
+            ev_long  = !rec_tlast_i;
+            phase_d  = rec_tlast_i ? PHASE_HEADER : PHASE_DROP;
+          end else if (accept) begin
             advance_beat = 1'b1;
           end
         end
         default: begin
-          ready = rec_tvalid_i;
-          if (rec_tvalid_i && rec_tlast_i) begin
+          if (accept && rec_tlast_i) begin
             phase_d = PHASE_HEADER;
           end
         end
@@ -302,7 +308,42 @@ module jv_mbuf
     end
   end
 
-  assign rec_tready_o = ready;
+  // next state
+  logic load_header;
+  logic hdr_d;
+  logic abort_d;
+  logic [BEAT_W-1:0] beat_d;
+  logic [QUEUE_COUNT_W-1:0] queue_count_d;
+  logic ready_d;
+
+  assign load_header = head_port && !take_header;
+  assign hdr_d = load_header || (hdr_q && !take_header);
+  assign queue_count_d = queue_count + QUEUE_COUNT_W'(push) -
+      QUEUE_COUNT_W'(job_valid_o && job_ready_i);
+
+  // an abort in the cycle that issues the frame's last job finds the frame
+  // state idle and is dropped, because no job remains to replace
+  assign abort_d = frame_state_q == FRAME_RUN && (abort_i || (abort_q && !send_abort));
+
+  always_comb begin
+    if (take_slot) begin
+      beat_d = '0;
+    end else if (advance_beat) begin
+      beat_d = beat_q + 1'b1;
+    end else begin
+      beat_d = beat_q;
+    end
+  end
+
+  // ready is decided a cycle ahead. every sample beat needs queue space
+  // because an early tlast pushes its fill at once
+  always_comb begin
+    unique case (phase_d)
+      PHASE_HEADER: ready_d = !hdr_d;
+      PHASE_SAMPLE: ready_d = !abort_d && queue_count_d != QUEUE_COUNT_W'(QUEUE_DEPTH);
+      default:      ready_d = !abort_d;
+    endcase
+  end
 
   // frame and position state
   logic advance;
@@ -314,10 +355,6 @@ module jv_mbuf
       frame_state_q <= FRAME_IDLE;
       frame_start_q <= 1'b0;
       frame_open_q <= 1'b0;
-      pend_q <= 1'b0;
-      pend_last_q <= 1'b0;
-      pend_x_q <= '0;
-      pend_y_q <= '0;
       abort_q <= 1'b0;
       pos_x_q <= '0;
       pos_y_q <= '0;
@@ -327,16 +364,11 @@ module jv_mbuf
       frame_left_q <= '0;
     end else begin
       frame_start_q <= start_frame;
+      abort_q <= abort_d;
 
       if (start_frame) begin
         frame_state_q <= FRAME_WAIT;
-        frame_open_q <= 1'b1;
-        pend_q <= 1'b1;
-        pend_last_q <= rec_tlast_i;
-        pend_x_q <= head_x;
-        pend_y_q <= head_y;
-      end else if (take_header) begin
-        pend_q <= 1'b0;
+        frame_open_q  <= 1'b1;
       end
 
       if (frame_state_q == FRAME_WAIT && verdict_valid_i) begin
@@ -356,14 +388,6 @@ module jv_mbuf
 
       if (frame_done_i) begin
         frame_open_q <= 1'b0;
-      end
-
-      // an abort in the cycle that issues the frame's last job finds the
-      // frame state idle and is dropped, because no job remains to replace
-      if (abort_i && frame_state_q == FRAME_RUN) begin
-        abort_q <= 1'b1;
-      end else if (abort_q && (send_abort || frame_state_q != FRAME_RUN)) begin
-        abort_q <= 1'b0;
       end
 
       if (send_abort) begin
@@ -395,10 +419,16 @@ module jv_mbuf
     end
   end
 
-  // intake state and slots
+  // intake state, header register and slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PHASE_HEADER;
+      ready_q <= 1'b0;
+      hdr_q <= 1'b0;
+      hdr_sof_q <= 1'b0;
+      hdr_last_q <= 1'b0;
+      hdr_x_q <= '0;
+      hdr_y_q <= '0;
       noted_q <= 1'b0;
       beat_q <= '0;
       write_slot_q <= 1'b0;
@@ -407,19 +437,29 @@ module jv_mbuf
       slot_issued_q <= '0;
     end else begin
       phase_q <= phase_d;
+      ready_q <= ready_d;
+      hdr_q   <= hdr_d;
+      beat_q  <= beat_d;
 
-      if (take_header || send_abort) begin
+      // a header that started its frame is then that frame's first record
+      if (load_header) begin
+        hdr_sof_q <= head_sof && !start_frame;
+        hdr_last_q <= head_last;
+        hdr_x_q <= head_x;
+        hdr_y_q <= head_y;
+      end else if (start_frame) begin
+        hdr_sof_q <= 1'b0;
+      end
+
+      if (take_header || start_frame || send_abort) begin
         noted_q <= 1'b0;
       end else if (set_noted) begin
         noted_q <= 1'b1;
       end
 
       if (take_slot) begin
-        beat_q <= '0;
         write_slot_q <= alloc_slot;
-        next_slot_q <= !alloc_slot;
-      end else if (advance_beat) begin
-        beat_q <= beat_q + 1'b1;
+        next_slot_q  <= !alloc_slot;
       end
 
       for (int s = 0; s < 2; s++) begin
@@ -441,9 +481,9 @@ module jv_mbuf
 
   // vectors for the link mode
   always_ff @(posedge clk_i) begin
-    if (start_frame) begin
-      pend_mv_x_q <= head_mv_x;
-      pend_mv_y_q <= head_mv_y;
+    if (load_header) begin
+      hdr_mv_x_q <= head_mv_x;
+      hdr_mv_y_q <= head_mv_y;
     end
     if (take_slot) begin
       mv_x_q <= head_mv_x;
@@ -454,7 +494,7 @@ module jv_mbuf
   // record slots
   logic slot_wr_en;
 
-  assign slot_wr_en = ready && phase_q == PHASE_SAMPLE;
+  assign slot_wr_en = accept && phase_q == PHASE_SAMPLE;
 
   jv_ram_1r1w #(
       .DEPTH(SLOT_DEPTH),
@@ -548,6 +588,9 @@ module jv_mbuf
                    slot_wr_en && (!slot_busy_q[write_slot_q] || slot_issued_q[write_slot_q]))
   `JV_ASSERT_NEVER(free_idle_a, slot_free_i && !slot_issued_q[slot_free_id_i])
   `JV_ASSERT_NEVER(read_idle_a, slot_rd_en_i && !slot_issued_q[slot_rd_slot_i])
+  `JV_ASSERT_NEVER(gate_port_a, accept && phase_q == PHASE_SAMPLE && final_beat && !can_complete)
+  `JV_ASSERT_NEVER(held_phase_a, hdr_q && phase_q != PHASE_HEADER)
+  `JV_ASSERT_NEVER(sample_push_a, push && phase_d == PHASE_SAMPLE)
   `JV_ASSERT_NEVER(start_open_a, start_frame && (frame_open_q || build_busy_i || !init_done_i))
   `JV_ASSERT_NEVER(verdict_stray_a, verdict_valid_i && frame_state_q != FRAME_WAIT)
   `JV_ASSERT_NEVER(verdict_early_a, verdict_valid_i && (frame_begin_i || geometry_q))

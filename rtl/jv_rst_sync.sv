@@ -1,3 +1,5 @@
+`include "jv_assert.svh"
+
 module jv_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
@@ -19,5 +21,7 @@ module jv_rst_sync (
   end
 
   assign rst_no = sync_q;
+
+  `JV_ASSERT(release_order_a, !sync_q || meta_q)
 
 endmodule

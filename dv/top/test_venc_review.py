@@ -9,6 +9,7 @@ from venc_env import ANNEX_K_CHROMA, ANNEX_K_LUMA, FrameSpec, regs, scaled_table
 from test_venc_budget import BudgetTest, admission_limit
 from test_venc_errors import ErrorTest
 from jv_model import huffman
+from jv_model.records import record_at, short
 
 # code table layout: table bases, and the fields of one word
 TABLE_BASE = {
@@ -408,3 +409,69 @@ class RejectedFrameKeepsState(ReviewTest):
         assert self.encoder.set_pending
         result = await coded(frame(1, chroma=0), "adaptive frame installing the pending set")
         assert result.table_set.name != "default"
+
+
+@pyuvm.test()
+class SliceLatencyShortLast(ReviewTest):
+    """DR-1 with the last record of every slice cut short: its TLAST beat is held by the slice-end gate."""
+
+    watchdog_cycles = 900_000
+
+    async def body(self):
+        banks = [[scaled_table(ANNEX_K_LUMA, 98), scaled_table(ANNEX_K_CHROMA, 98)],
+                 [ANNEX_K_LUMA, ANNEX_K_CHROMA]]
+        await self.program_qt(banks)
+        self.bs.set_backpressure("none")
+        self.rec.set_gaps("none")
+        worst = (0, "")
+        for chroma, width, height, rows, drop in ((1, 64, 32, 1, 23), (1, 48, 32, 2, 12), (3, 32, 16, 1, 11),
+                                                   (1, 64, 32, 1, 1), (2, 48, 16, 1, 16)):
+            spec = FrameSpec(width, height, chroma, rows_per_slice=rows, content="max", rng=self.np_rng,
+                             qtables=banks[0])
+            records = list(spec.records)
+            end = 0
+            for count in spec.slices():
+                end += count
+                records[end - 1] = short(records[end - 1], drop)
+            spec.records = records
+            before = len(self.rec.accepted_last)
+            result, first = await self.run_frame(spec, label=f"short last records {spec.label()}")
+            self.check_stream(result, first, f"short last records {spec.label()}")
+            assert result.events["SHORT_REC"] == len(spec.slices())
+            accepted = self.rec.accepted_last[before:]
+            end = 0
+            for index, count in enumerate(spec.slices()):
+                end += count
+                packet = self.bs.packets[first + 1 + index]
+                latency = packet.last_cycle - accepted[end - 1]
+                if latency > worst[0]:
+                    worst = (latency, f"{spec.label()} drop {drop} slice {index}")
+        self.logger.info(f"short last record: worst slice latency {worst[0]} cycles, {worst[1]}")
+        assert worst[0] <= 1200, f"slice TLAST {worst[0]} cycles after its last record, {worst[1]}"
+
+
+@pyuvm.test()
+class CutShortThenSofAhead(ReviewTest):
+    """A frame cut short by a start-of-frame record whose address lies ahead of MCU (0, 0)."""
+
+    watchdog_cycles = 700_000
+
+    async def body(self):
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [ANNEX_K_LUMA, ANNEX_K_CHROMA]]
+        await self.program_qt(banks)
+        self.bs.set_backpressure("random")
+        cut = FrameSpec(48, 32, 1, rows_per_slice=1, content="random", rng=self.np_rng, qtables=banks[0])
+        cut.records = cut.records[:4]
+        ahead = FrameSpec(32, 32, 3, rows_per_slice=2, content="random", rng=self.np_rng, qtables=banks[0])
+        ahead.records = [record_at(ahead.records[1], 1, 0, sof=True)] + ahead.records[2:]
+        clean = FrameSpec(16, 16, 0, rows_per_slice=1, content="random", rng=self.np_rng, qtables=banks[0])
+        specs = [cut, ahead, clean]
+        results, firsts = await self.run_stream(specs)
+        assert results[0].events["CUT_SHORT"] == 1, "the model did not cut the first frame"
+        assert results[1].events["ORDER"] == 1, "the model saw no ORDER for the start-of-frame record"
+        for spec, result, first in zip(specs, results, firsts):
+            self.check_stream(result, first, f"cut then ahead {spec.label()}")
+        event = await self.check_events()
+        assert event & regs.event_mask("CUT_SHORT", "ORDER")
+

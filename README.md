@@ -1,0 +1,83 @@
+# Joist-VENC
+
+Joist-VENC is the back end of a low-delay video encoder for the transmitter of a wireless VR link. It takes MCU records from a motion-estimation stage, transforms and quantizes them, codes them with adaptive Huffman tables and sends a sliced bitstream, with a hard bit budget per slice, on one 480 MHz clock. This release codes ITU-T T.81 baseline JPEG. The block's own predictive link mode is specified in part and not yet built.
+
+```
+            APB4                                                   irq_o
+              |                                                      ^
+              v                                                      |
+          +---------+  shadow descriptor, reciprocals, events  +-----+
+          | jv_regs |------------------------------------------|
+          +---------+                                          
+records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+  64-bit
+--------->| jv_mbuf |------->| jv_md |-------->| jv_sym |---------->| jv_pack |--------> bitstream
+128-bit   +---------+        +-------+         +--------+           +---------+  TLAST per slice
+                              |    ^  lengths       | histogram        |  ^ codes, DHT
+                              v    |                v                  v  |
+                            +--------+          +-------------------------+
+                            | jv_xfm |          | jv_huff: default set,   |
+                            +--------+          | builder, code tables    |
+                                                +-------------------------+
+```
+
+## Features
+
+- Baseline JPEG in grayscale, 4:2:0, 4:2:2 and 4:4:4, any size from one MCU up to 4096x2176, chosen per frame by register, for stills and Motion-JPEG.
+- One frame-header packet (SOI, DQT, DHT, SOF0, DRI, SOS) and one packet per slice of MCU rows, with a restart marker after every MCU row and EOI after the last. TUSER names the packet kind, frame and slice.
+- Forward DCT at one 8-sample row per cycle and a reciprocal-multiply quantizer, bit-exact with the integer arithmetic of the specification. Two quantization banks, written over APB, with reciprocals computed by a sequential divider.
+- Adaptive Huffman tables: each frame with CTRL.ADAPT set is counted, and optimal codes limited to 16 bits with the all-ones codeword reserved are built for the next frame in 17,055 cycles. Code tables are double buffered with a parity bit per entry.
+- A hard bit budget per slice. The rate guard codes an MCU only when the rest of the slice still fits at the fallback cost, and a frame whose budget cannot hold its largest slice is rejected at frame start.
+- Error handling that keeps the stream well formed and never hangs: short, overlong and out-of-order records, frames cut short by the next frame, records beyond a frame, and table parity errors, each with a sticky status bit, a counter and a maskable interrupt.
+- The AXI4 reference write master and the loss-report input are at the top level with their final signals. In this release the write master stays idle and loss reports are accepted and counted.
+
+The interface is specified in [doc/interface.rst](doc/interface.rst), the design in [doc/spec.rst](doc/spec.rst), the unit ports in [doc/units.rst](doc/units.rst), and the review findings in [doc/design_review.rst](doc/design_review.rst). Software sees the registers through [sw/jv_venc_regs.h](sw/jv_venc_regs.h).
+
+## Building and testing
+
+The tests run on Verilator 5.052, slang, Yosys with read_slang and Verible, with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, NumPy and SciPy in a Python virtual environment, and libjpeg-turbo and ffmpeg from Debian. `.ci/run` installs the Python and Debian packages and then runs the test command:
+
+```
+make lint elab test mutants
+```
+
+| target | what it does |
+| --- | --- |
+| lint | Verible format check, Verilator -Wall and slang on the flop build and on the ASAP7 macro build |
+| elab | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or multiply driven net, or a writable array over 4,096 bits outside the RAM macros |
+| test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff and jv_pack, the common blocks, and the top-level tests |
+| mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
+| test-long | full 4096x2176 frames, outside CI |
+| synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
+
+## Measured results
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| table build, five tables | under 40,000 cycles | 17,055 cycles | test (huff, top_frames) |
+| table build, five 163-leaf tables (five times the AC table) | under 40,000 cycles | 32,795 cycles | test (huff) |
+| last record of a slice to its TLAST, worst case | at most 1,200 cycles | 764 cycles | test (top_regs: SliceLatency) |
+| 4:2:0 cycles per MCU, smooth, random and all-nonzero content | none in JPEG mode | 76, 328, 394 | test (top_regs: Throughput) |
+| transform rate and latency | one row per cycle | one row per cycle, 12 cycles | test (xfm) |
+| packer rate, stuffing-heavy stream | one symbol per cycle | 0.9992 symbols and 55.9 output bits per cycle | test (pack) |
+| quantized coefficients against a double-precision DCT | equal except within 1/64 of a rounding boundary | no mismatch outside the exclusion in 6,697 blocks | test (xfm) |
+| mutants | all killed | 23 of 24 killed, 1 proved equivalent by eqy | mutants |
+
+| synthesis, full size, before placement | cells | macros | worst setup slack | worst hold slack |
+| --- | --- | --- | --- | --- |
+| slow corner (WC) | 311,410 | 44 | +97.8 ps | -60.0 ps |
+| fast corner (BC) | 311,410 | 44 | +458.4 ps | -60.0 ps |
+
+The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
+
+## Known issues
+
+- The link mode is not built: jv_intra, jv_recw, the link decision and reconstruction, the inverse transform, reference invalidation and refresh. A frame with CTRL.MODE set to the link mode is rejected with EVENT.REJECT.
+- The SymbiYosys proofs of the budget, the region checks, the packer and the builder's prefix-free codes are not written, and there is no formal target yet.
+- Line and branch coverage is not measured, and there is no coverage target yet.
+- make pnr has not been run. The synthesized design has about 311,000 cells, so layout must go unit by unit or at reduced sizes, and the gate-level run from unknown values in Icarus has not been done.
+- Hold slack is negative before clock-tree synthesis, and whether it closes after it is not known until layout.
+- jv_xfm takes about 82,000 cells on its own (40 constant multipliers and 8 quantizer multipliers), the largest unit.
+- Six of the 30 mutants are not drawn yet. They are left for the link-mode units.
+- Two backdoor tests of the RAM wrappers are skipped in the ASAP7 macro build, because the macro models hold no `mem_q` array.
+- ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
+- After a parity error, SLICE_BITS and the counts of later record events of the aborted frame depend on pipeline timing, as the specification allows.
