@@ -59,7 +59,7 @@ First review
      - The fallback bound did not follow the chroma format or the table set, so an admitted budget could be overrun.
      - high
      - F is computed at every frame start for the current and the default set, the frame check uses the larger, and the guard uses the frame's set.
-     - top_frames: BudgetLimits (grayscale to 4:2:0 switch at the limit, a switch between a built and the default set at the limit, no slice over budget).
+     - top_frames: BudgetLimits (grayscale to 4:2:0 switch at the limit, adapted sets at their limit with the check taking the larger bound, no slice over budget), top_review: RejectedFrameKeepsState (a built set whose bound exceeds the default set's decides the rejection).
    * - DR-10
      - Row invalidation did not follow intra chains below the lost rows.
      - medium
