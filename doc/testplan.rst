@@ -1,0 +1,77 @@
+Test plan
+=========
+
+The block is verified against one transaction-level model, dv/model/jv_model, written from the specification without reading the RTL. The top-level tests drive every port of jv_venc through cocotb 2.1 with pyuvm, cocotbext-axi and cocotbext-apb, compare every output packet with the model, and read the streams back with libjpeg-turbo's jpeg_read_coefficients, the model's own decoder and ffmpeg. jv_xfm, jv_huff and jv_pack have testbenches of their own. Every test runs on fixed seeds from random initial state, with assertions on and a cycle watchdog, under ``make test`` unless noted.
+
+Suites
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - tests
+     - checks
+   * - model
+     - pytest of dv/model/tests
+     - model streams decode in libjpeg-turbo, the model decoder and ffmpeg, the integer DCT against SciPy, the builder's codes against an independent optimum, the guard never over budget, decoder rejects malformed streams
+   * - common
+     - FIFO and RAM wrappers, flop and macro builds, reset synchronizer
+     - order, contents and rates against Python references
+   * - xfm
+     - six tests
+     - bit-exact transform and quantizer, DC equal to the block sum over 8, SciPy agreement outside the 1/64 exclusion, rates, latency, reset mid-block
+   * - huff, huff_canon
+     - twelve tests
+     - lengths and codes against the reference, prefix-free sets with the all-ones code unused, optimal cost for a 16-bit limit, one-symbol, Fibonacci and equal histograms, minimum codes 0, 0, 4, 10, 26, 58, histogram hazards, build cycles
+   * - pack
+     - seven tests
+     - header bytes per chroma format, random streams with backpressure, rates, a stuffed 0xFF before a marker, parity aborts, libjpeg-turbo decode, reset mid-frame
+   * - top_regs
+     - RegisterAccess, LossReports, ReferencePortIdle, ResetFirstAccess, ResetMidTraffic, SliceLatency, Throughput
+     - registers and interrupts, the first transfer at edge 259, resets in mid-traffic, the DR-1 latency, cycles per MCU and build cycles
+   * - top_frames
+     - RandomFrames, MotionJpeg, BackToBack, Wide4096, StuffedStraddle, RandomBudgets, BudgetLimits, RecordErrors, CutShort, ParityError
+     - every chroma format and size class, adaptation on and off, DR-2, DR-5, DR-8, DR-9, DR-11, budgets and record errors
+   * - top_review
+     - ParityMidFrame420, ParityMidFrameGray, ParityAdaptOff, BudgetManyRows, BudgetShortLastSlice, RejectedFrameKeepsState, SliceLatencyShortLast, CutShortThenSofAhead
+     - the cases of the second design review and the latency of short last records
+   * - top_full_frame
+     - FullFrame4096
+     - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
+
+Mutants
+-------
+
+dv/mutants/table.tsv lists the mutants drawn by tools/draw_mutants.py, each with the test that must catch it. ``make mutants`` applies each one to a copy of rtl/ and runs that test. A mutant that no test can catch gets an equivalence proof by eqy instead, named in the table.
+
+Planned for the link mode
+-------------------------
+
+These tests belong to units that are not built yet. Each case is fixed in the specification, section "Link mode rules", or in the design review.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+   * - DR-1, link part
+     - slice latency with 392-symbol macroblocks behind a full pipeline
+   * - DR-3
+     - per-macroblock bit counts and decisions against the model with mixed decisions, and a budget that the last macroblock's cost decides
+   * - DR-4
+     - residuals of plus or minus 255 at entries of 2 decode and match, a frame with an entry of 1 is rejected
+   * - DR-6, DR-10
+     - drop-and-refresh runs with vectors next to the band and reports one and two frames late, convergence within ceil(columns / W) + 1 frames
+   * - DR-7
+     - lost-header reports with adaptation every frame and every fourth frame
+   * - DR-11, link part
+     - parity errors end the slice, rows invalid, later slices on the default set
+   * - DR-12
+     - the link average per macroblock over a 1080p frame with the build, at most 450 cycles
+   * - R2-1
+     - the first link frame after reset and after a size change is intra
+   * - R2-2
+     - a rejected link frame leaves pending rows, the forced-intra request and the refresh band unchanged
+   * - R2-4
+     - loss reports across a change of rows per slice and of vertical range map to the lost frame's rows
