@@ -92,7 +92,7 @@ Second review
      - After reset or a size change, the first link frame could predict from a frame store that the decoder does not share.
      - high
      - An intra frame is required after reset and after every change of the link frame size, until one is accepted and coded (specification, section "Link mode rules").
-     - Not built. In the test plan (doc/testplan.rst, "Planned for the link mode").
+     - Not built. In the test plan, section "Planned for the link mode".
    * - R2-2
      - A rejected link frame consumed the pending invalid rows and advanced the refresh records without coding anything.
      - high
@@ -107,7 +107,7 @@ Second review
      - A loss report was mapped to rows with the current frame's slice height and vector range instead of the lost frame's.
      - medium
      - Slice height and vertical range are kept for the current and the four previous frames (specification, section "Link mode rules").
-     - Not built. In the test plan (doc/testplan.rst, "Planned for the link mode").
+     - Not built. In the test plan, section "Planned for the link mode".
    * - R2-5
      - The guard did not reserve the restart markers inside a slice, so a one-slice 4096x2176 frame could overrun by about 542 bytes.
      - high

@@ -1,7 +1,7 @@
 Joist-VENC interface
 ====================
 
-This manual specifies what is seen at the ports and registers of jv_venc. It is written so that the block can be verified from it alone. Algorithms that decide the contents of the bitstream are in the specification (doc/spec.rst), sections "Transform and quantization", "Symbols", "Huffman tables", "Rate guard" and "Errors".
+This manual specifies what is seen at the ports and registers of jv_venc. It is written so that the block can be verified from it alone. Algorithms that decide the contents of the bitstream are in "Joist-VENC specification", sections "Transform and quantization", "Symbols", "Huffman tables", "Rate guard" and "Errors".
 
 Ports
 -----

@@ -1,7 +1,7 @@
 Joist-VENC specification
 ========================
 
-Joist-VENC is the back end of a low-delay video encoder. It takes MCU records from a motion-estimation stage and produces a sliced bitstream on one 480 MHz clock. A register selects, per frame, ITU-T T.81 baseline JPEG or the link mode, a predictive 4:2:0 format of the block's own. This release contains the JPEG mode. Every frame is coded in slices of whole MCU rows, every slice leaves as one AXI4-Stream packet, and no slice exceeds its bit budget. The ports and registers are specified in the interface manual (doc/interface.rst), and the ports between units in the unit interface manual (doc/units.rst).
+Joist-VENC is the back end of a low-delay video encoder. It takes MCU records from a motion-estimation stage and produces a sliced bitstream on one 480 MHz clock. A register selects, per frame, ITU-T T.81 baseline JPEG or the link mode, a predictive 4:2:0 format of the block's own. This release contains the JPEG mode. Every frame is coded in slices of whole MCU rows, every slice leaves as one AXI4-Stream packet, and no slice exceeds its bit budget. The ports and registers are specified in "Joist-VENC interface", and the ports between units in "Joist-VENC unit interfaces".
 
 Units and pipeline
 ------------------

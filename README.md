@@ -30,7 +30,7 @@ records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+ 
 - Error handling that keeps the stream well formed and never hangs: short, overlong and out-of-order records, frames cut short by the next frame, records beyond a frame, and table parity errors, each with a sticky status bit, a counter and a maskable interrupt.
 - The AXI4 reference write master and the loss-report input are at the top level with their final signals. In this release the write master stays idle and loss reports are accepted and counted.
 
-The interface is specified in [doc/interface.rst](doc/interface.rst), the design in [doc/spec.rst](doc/spec.rst), the unit ports in [doc/units.rst](doc/units.rst), the review findings in [doc/design_review.rst](doc/design_review.rst), and the tests in [doc/testplan.rst](doc/testplan.rst). Software sees the registers through [sw/jv_venc_regs.h](sw/jv_venc_regs.h).
+The interface is specified in [Joist-VENC interface](doc/interface.rst), the design in [Joist-VENC specification](doc/spec.rst), the unit ports in [Joist-VENC unit interfaces](doc/units.rst), the review findings in [Design review](doc/design_review.rst), and the tests in [Test plan](doc/testplan.rst). Software sees the registers through the C header [jv_venc_regs.h](sw/jv_venc_regs.h).
 
 ## Building and testing
 
