@@ -56,16 +56,17 @@ make lint elab test mutants
 | table build, five tables | under 40,000 cycles | 17,055 cycles | test (huff, top_frames) |
 | table build, five 163-leaf tables (five times the AC table) | under 40,000 cycles | 32,795 cycles | test (huff) |
 | last record of a slice to its TLAST, worst case | at most 1,200 cycles | 764 cycles | test (top_regs: SliceLatency) |
-| 4:2:0 cycles per MCU, smooth, random and all-nonzero content | none in JPEG mode | 76, 328, 394 | test (top_regs: Throughput) |
+| 4:2:0 cycles per MCU, smooth, random and all-nonzero content | none in JPEG mode | 77, 328, 394 | test (top_regs: Throughput) |
+| full 4096x2176 4:2:0 frame, cycles per MCU | none in JPEG mode | 66 | test-long |
 | transform rate and latency | one row per cycle | one row per cycle, 12 cycles | test (xfm) |
 | packer rate, stuffing-heavy stream | one symbol per cycle | 0.9992 symbols and 55.9 output bits per cycle | test (pack) |
 | quantized coefficients against a double-precision DCT | equal except within 1/64 of a rounding boundary | no mismatch outside the exclusion in 6,697 blocks | test (xfm) |
-| mutants | all killed | 23 of 24 killed, 1 proved equivalent by eqy | mutants |
+| mutants | all killed | 24 of 24 killed, one of them by an eqy equivalence proof | mutants |
 
 | synthesis, full size, before placement | cells | macros | worst setup slack | worst hold slack |
 | --- | --- | --- | --- | --- |
-| slow corner (WC) | 311,410 | 44 | +97.8 ps | -60.0 ps |
-| fast corner (BC) | 311,410 | 44 | +458.4 ps | -60.0 ps |
+| slow corner (WC) | 311,513 | 44 | +150.0 ps | -60.0 ps |
+| fast corner (BC) | 311,513 | 44 | +862.1 ps | -60.0 ps |
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
@@ -74,7 +75,7 @@ The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is t
 - The link mode is not built: jv_intra, jv_recw, the link decision and reconstruction, the inverse transform, reference invalidation and refresh. A frame with CTRL.MODE set to the link mode is rejected with EVENT.REJECT.
 - The SymbiYosys proofs of the budget, the region checks, the packer and the builder's prefix-free codes are not written, and there is no formal target yet.
 - Line and branch coverage is not measured, and there is no coverage target yet.
-- make pnr has not been run. The synthesized design has about 311,000 cells, so layout must go unit by unit or at reduced sizes, and the gate-level run from unknown values in Icarus has not been done.
+- make pnr has not been run. The synthesized design has about 312,000 cells, so layout must go unit by unit or at reduced sizes, and the gate-level run from unknown values in Icarus has not been done.
 - Hold slack is negative before clock-tree synthesis, and whether it closes after it is not known until layout.
 - jv_xfm takes about 82,000 cells on its own (40 constant multipliers and 8 quantizer multipliers), the largest unit.
 - Six of the 30 mutants are not drawn yet. They are left for the link-mode units.
