@@ -18,7 +18,7 @@ MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
 
-.PHONY: all lint elab test test-long mutants synth clean
+.PHONY: all lint elab test test-long coverage mutants synth clean
 
 all: lint elab test
 
@@ -40,6 +40,10 @@ test:
 # the full 4096x2176 frames, outside CI
 test-long:
 	$(PYTHON) dv/common/run_suites.py --suites dv/suites_long.txt --build $(abspath $(BUILD))/test-long --jobs $(JOBS) --seed $(SEED)
+
+# line and branch coverage of rtl/ under the top suites, outside CI
+coverage:
+	$(PYTHON) tools/coverage.py --build $(abspath $(BUILD))/coverage --jobs $(JOBS) --seed $(SEED)
 
 mutants:
 	$(PYTHON) tools/run_mutants.py --table $(MUTANTS) --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
