@@ -18,12 +18,12 @@ MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
 
-.PHONY: all lint elab test test-long coverage mutants synth clean
+.PHONY: all lint elab test test-long coverage mutants formal synth clean
 
 all: lint elab test
 
 lint:
-	for file in $(wildcard rtl/*.sv dv/top/*.sv dv/unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
+	for file in $(wildcard rtl/*.sv dv/top/*.sv dv/unit/*/*.sv formal/*.sv); do verible-verilog-format --verify $$file || exit 1; done
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_CONTROL) -F $(FILELIST)
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -F $(FILELIST)
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -DJV_ASAP7 -DSYNTHESIS $(MACRO_MODELS) -F $(FILELIST)
@@ -47,6 +47,11 @@ coverage:
 
 mutants:
 	$(PYTHON) tools/run_mutants.py --table $(MUTANTS) --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
+
+# bounded proofs at small sizes, outside CI; sby exits non-zero on a failed or undecided proof
+formal:
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_pack_bits jv_pack_bits.sby
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_huff_build_canon jv_huff_build_canon.sby legal
 
 synth:
 	$(MAKE) -C syn FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)

@@ -47,6 +47,7 @@ make lint elab test mutants
 | test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff and jv_pack, the common blocks, and the top-level tests |
 | mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
 | test-long | full 4096x2176 frames, outside CI |
+| formal | SymbiYosys proofs of the packer and the canonical code assignment, outside CI |
 | coverage | line and branch coverage of the RTL under the top-level suites, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
 
@@ -74,7 +75,7 @@ The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is t
 ## Known issues
 
 - The link mode is not built: jv_intra, jv_recw, the link decision and reconstruction, the inverse transform, reference invalidation and refresh. A frame with CTRL.MODE set to the link mode is rejected with EVENT.REJECT.
-- The SymbiYosys proofs of the budget, the region checks, the packer and the builder's prefix-free codes are not written, and there is no formal target yet.
+- make formal (outside CI) proves two properties by bounded model checking: the packer loses no bit (depth 16) and the canonical assignment gives prefix-free codes (depth 20, one whole build). The proofs of the budget and of the region checks are not written, and the harness assertions are not run in simulation.
 - make coverage (outside CI) does not reach its 90% target on the raw line figure: 36.6% of lines and 98.3% of branches over the top suites. Verilator 5.052 never counts a block that ends in `return` inside a function, which leaves the constant Huffman table and a few functions at zero, and without those points the figures are 98.8% and 98.7%. The genuine gaps include counter saturation, an abort in the middle of a record's samples and the motion-vector fields of the link mode.
 - make pnr has not been run. The synthesized design has about 312,000 cells, so layout must go unit by unit or at reduced sizes, and the gate-level run from unknown values in Icarus has not been done.
 - Hold slack is negative before clock-tree synthesis, and whether it closes after it is not known until layout.
