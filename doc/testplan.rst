@@ -45,6 +45,11 @@ Mutants
 
 dv/mutants/table.tsv lists the mutants drawn by tools/draw_mutants.py, each with the test that must catch it. ``make mutants`` applies each one to a copy of rtl/ and runs that test. A mutant that no test can catch gets an equivalence proof by eqy instead, named in the table.
 
+Formal and coverage
+-------------------
+
+``make formal`` runs SymbiYosys on two harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. ``make coverage`` merges Verilator's line and branch coverage of the top-level suites. Both run outside CI.
+
 Planned for the link mode
 -------------------------
 
