@@ -1,6 +1,8 @@
 `include "jv_assert.svh"
 
-module jv_fifo #(
+module jv_fifo
+  import jv_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
@@ -16,8 +18,7 @@ module jv_fifo #(
     output logic [COUNT_W-1:0] count_o
 );
 
-  // arrays above this size sit in a RAM behind a small output queue
-  localparam int unsigned FLOP_BITS = 4096;
+  // a queue over the flop limit sits in a RAM behind a small output queue
   localparam bit USE_RAM = DEPTH * WIDTH > FLOP_BITS;
   localparam int unsigned PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
   localparam int unsigned LAST = DEPTH - 1;

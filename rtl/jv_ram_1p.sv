@@ -1,6 +1,8 @@
 `include "jv_assert.svh"
 
-module jv_ram_1p #(
+module jv_ram_1p
+  import jv_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
@@ -13,86 +15,6 @@ module jv_ram_1p #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // macro shapes, footprint in square microns including the placement halo
-  localparam int unsigned NUM_SHAPES = 15;
-  localparam int unsigned FLOP_BITS = 4096;
-
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      0: return 128;
-      1: return 2048;
-      2: return 256;
-      3: return 256;
-      4: return 256;
-      5: return 64;
-      6: return 64;
-      7: return 64;
-      8: return 64;
-      9: return 256;
-      10: return 256;
-      11: return 32;
-      12: return 512;
-      13: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      0: return 64;
-      1: return 39;
-      2: return 256;
-      3: return 32;
-      4: return 34;
-      5: return 21;
-      6: return 25;
-      7: return 256;
-      8: return 28;
-      9: return 128;
-      10: return 64;
-      11: return 46;
-      12: return 8;
-      13: return 20;
-      default: return 22;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_area(int unsigned shape);
-    case (shape)
-      0: return 530;
-      1: return 4151;
-      2: return 3278;
-      3: return 569;
-      4: return 595;
-      5: return 145;
-      6: return 171;
-      7: return 1892;
-      8: return 186;
-      9: return 1823;
-      10: return 953;
-      11: return 153;
-      12: return 376;
-      13: return 142;
-      default: return 150;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned shape);
-    return ((DEPTH + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((WIDTH + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  // smallest total footprint, the earlier shape on a tie
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
-      if (tiles(shape) * shape_area(shape) < tiles(best) * shape_area(best)) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef JV_ASAP7
   localparam bit ASAP7 = 1'b1;
 `else
@@ -100,9 +22,9 @@ module jv_ram_1p #(
 `endif
   localparam bit USE_MACRO = ASAP7 && DEPTH * WIDTH > FLOP_BITS;
 
-  localparam int unsigned SHAPE = best_shape();
-  localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
-  localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
+  localparam int unsigned SHAPE = best_shape(1'b0, DEPTH, WIDTH);
+  localparam int unsigned TILE_DEPTH = shape_of(1'b0, SHAPE).depth;
+  localparam int unsigned TILE_WIDTH = shape_of(1'b0, SHAPE).width;
   localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
   localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

@@ -1,6 +1,8 @@
 `include "jv_assert.svh"
 
-module jv_ram_1r1w #(
+module jv_ram_1r1w
+  import jv_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
@@ -14,50 +16,6 @@ module jv_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data_o
 );
 
-  // register file shapes, footprint in square microns including the placement halo
-  localparam int unsigned NUM_SHAPES = 3;
-  localparam int unsigned FLOP_BITS = 4096;
-
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      0: return 128;
-      1: return 32;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      0: return 64;
-      1: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_area(int unsigned shape);
-    case (shape)
-      0: return 465;
-      1: return 210;
-      default: return 396;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned shape);
-    return ((DEPTH + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((WIDTH + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  // smallest total footprint, the earlier shape on a tie
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
-      if (tiles(shape) * shape_area(shape) < tiles(best) * shape_area(best)) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef JV_ASAP7
   localparam bit ASAP7 = 1'b1;
 `else
@@ -65,9 +23,9 @@ module jv_ram_1r1w #(
 `endif
   localparam bit USE_MACRO = ASAP7 && DEPTH * WIDTH > FLOP_BITS;
 
-  localparam int unsigned SHAPE = best_shape();
-  localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
-  localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
+  localparam int unsigned SHAPE = best_shape(1'b1, DEPTH, WIDTH);
+  localparam int unsigned TILE_DEPTH = shape_of(1'b1, SHAPE).depth;
+  localparam int unsigned TILE_WIDTH = shape_of(1'b1, SHAPE).width;
   localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
   localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

@@ -1,6 +1,7 @@
 +incdir+.
 jv_pkg.sv
 jv_sym_pkg.sv
+jv_ram_pkg.sv
 jv_ram_1p.sv
 jv_ram_1r1w.sv
 jv_fifo.sv
