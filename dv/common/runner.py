@@ -175,6 +175,12 @@ def main(argv=None):
     for stale in (results_xml, metrics_file):
         stale.unlink(missing_ok=True)
 
+    # cocotb hands this interpreter's sys.path to the build as PYTHONPATH, and
+    # Verilator's makefile runs python3 from PATH: put this interpreter first so
+    # a different python3 never reads another version's standard library
+    interpreter_bin = str(Path(sys.executable).parent)
+    os.environ["PATH"] = os.pathsep.join([interpreter_bin, os.environ.get("PATH", "")])
+
     runner = cocotb_runner.get_runner("verilator")
     # a model that does not build exits with its own status for the mutant runner
     try:
