@@ -1,12 +1,12 @@
 Joist-VENC interface
 ====================
 
-This manual specifies what is seen at the ports and registers of jv_venc. It is written so that the block can be verified from it alone. Algorithms that decide the contents of the bitstream are in "Joist-VENC specification", sections "Transform and quantization", "Symbols", "Huffman tables", "Rate guard" and "Errors".
+jv_venc takes MCU records on a 128-bit AXI4-Stream input, codes them as baseline JPEG and sends the result as one 64-bit AXI4-Stream packet per frame header and per slice. Software controls it through APB4 registers and two quantization banks. An AXI4 write master and a loss-report input are present for the link mode, which this release does not contain. Everything runs on one clock. How the bitstream contents are computed is given in "Joist-VENC specification", and this manual gives what is seen at the ports and registers.
 
 Ports
 -----
 
-There is one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``. Every other port is synchronous to the rising edge of ``clk_i``.
+Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A valid/ready pair transfers in a cycle in which both are high. The block holds a valid output high with its payload stable until the transfer, and expects the same of its inputs.
 
 .. list-table:: Clock, reset and interrupt
    :header-rows: 1
@@ -22,11 +22,11 @@ There is one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``
    * - rst_ni
      - in
      - 1
-     - asynchronous reset, active low, deassertion synchronized inside the block
+     - asynchronous reset, active low
    * - irq_o
      - out
      - 1
-     - level interrupt, the OR of EVENT bits whose IRQ_EN bit is set
+     - level interrupt, high while an EVENT bit with its IRQ_EN bit set is high
 
 .. list-table:: APB4 slave
    :header-rows: 1
@@ -58,7 +58,7 @@ There is one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``
    * - apb_pstrb_i
      - in
      - 4
-     - byte strobes, a write with any strobe low gets PSLVERR and changes nothing
+     - byte strobes, which must all be high for a write to succeed
    * - apb_pprot_i
      - in
      - 3
@@ -66,11 +66,11 @@ There is one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``
    * - apb_prdata_o
      - out
      - 32
-     - read data, valid in the cycle with PREADY high
+     - read data, valid in the cycle in which PREADY is high
    * - apb_pready_o
      - out
      - 1
-     - transfer completes in the access-phase cycle in which it is high
+     - the transfer completes in the access-phase cycle in which it is high
    * - apb_pslverr_o
      - out
      - 1
@@ -114,7 +114,7 @@ There is one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``
    * - bs_tready_i
      - in
      - 1
-     - beat accepted when both are high
+     - beat accepted when both are high, may be low for any number of cycles
    * - bs_tdata_o
      - out
      - 64
@@ -122,7 +122,7 @@ There is one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``
    * - bs_tkeep_o
      - out
      - 8
-     - valid bytes, contiguous from bit 0, all ones except on the last beat of a packet
+     - valid bytes, contiguous from bit 0, all ones on every beat but the last of a packet
    * - bs_tlast_o
      - out
      - 1
@@ -138,33 +138,79 @@ There is one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``
    * - port
      - dir
      - width
-     - description
-   * - axi_awvalid_o, axi_awready_i
-     - out, in
-     - 1, 1
-     - address handshake
-   * - axi_awid_o, axi_awaddr_o, axi_awlen_o, axi_awsize_o, axi_awburst_o, axi_awcache_o, axi_awprot_o
+     - value in this release
+   * - axi_awvalid_o
      - out
-     - 4, 40, 8, 3, 2, 4, 3
-     - address channel fields
-   * - axi_wvalid_o, axi_wready_i
-     - out, in
-     - 1, 1
-     - data handshake
-   * - axi_wdata_o, axi_wstrb_o, axi_wlast_o
-     - out
-     - 128, 16, 1
-     - data channel fields
-   * - axi_bvalid_i, axi_bready_o
-     - in, out
-     - 1, 1
-     - response handshake
-   * - axi_bid_i, axi_bresp_i
+     - 1
+     - 0
+   * - axi_awready_i
      - in
-     - 4, 2
-     - response fields
-
-In JPEG mode the reference write master is idle. ``axi_awvalid_o`` and ``axi_wvalid_o`` are held low and ``axi_bready_o`` is high once reset has ended, so a stray response is accepted and reported as EVENT.AXI_ERR when its BRESP is not OKAY. The master is used by the link mode, which this release does not contain.
+     - 1
+     - ignored
+   * - axi_awid_o
+     - out
+     - 4
+     - 0
+   * - axi_awaddr_o
+     - out
+     - 40
+     - 0
+   * - axi_awlen_o
+     - out
+     - 8
+     - 0
+   * - axi_awsize_o
+     - out
+     - 3
+     - 4 (16 bytes)
+   * - axi_awburst_o
+     - out
+     - 2
+     - 1 (INCR)
+   * - axi_awcache_o
+     - out
+     - 4
+     - 0
+   * - axi_awprot_o
+     - out
+     - 3
+     - 0
+   * - axi_wvalid_o
+     - out
+     - 1
+     - 0
+   * - axi_wready_i
+     - in
+     - 1
+     - ignored
+   * - axi_wdata_o
+     - out
+     - 128
+     - 0
+   * - axi_wstrb_o
+     - out
+     - 16
+     - 0
+   * - axi_wlast_o
+     - out
+     - 1
+     - 0
+   * - axi_bvalid_i
+     - in
+     - 1
+     - response valid
+   * - axi_bready_o
+     - out
+     - 1
+     - high once reset has ended
+   * - axi_bid_i
+     - in
+     - 4
+     - ignored
+   * - axi_bresp_i
+     - in
+     - 2
+     - a response other than OKAY sets EVENT.AXI_ERR
 
 .. list-table:: Loss-report input
    :header-rows: 1
@@ -180,7 +226,7 @@ In JPEG mode the reference write master is idle. ``axi_awvalid_o`` and ``axi_wva
    * - loss_ready_o
      - out
      - 1
-     - report accepted when both are high
+     - report accepted when both are high, high once reset has ended
    * - loss_frame_i
      - in
      - 16
@@ -192,16 +238,36 @@ In JPEG mode the reference write master is idle. ``axi_awvalid_o`` and ``axi_wva
    * - loss_header_i
      - in
      - 1
-     - the frame header packet was lost
+     - the frame-header packet was lost
 
-In this release a loss report is accepted in every cycle after reset has ended, counted in CNT_LOSS and flagged in EVENT.LOSS. It has no other effect, because reference invalidation belongs to the link mode.
+The write master issues no request, because reference writes belong to the link mode. A stray write response is still accepted. A loss report is accepted in every cycle once reset has ended, and it is counted in CNT_LOSS and flagged in EVENT.LOSS. It has no other effect in this release, whatever frame and slice it names.
 
 Reset
 -----
 
-While ``rst_ni`` is low every output is at its reset value: ready and valid outputs low, ``apb_pslverr_o`` low and ``irq_o`` low. The deassertion of ``rst_ni`` passes through a two-stage synchronizer. The block then clears its histogram banks and sets both quantization table banks to 1 in a sweep of 256 cycles. Counting the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high as edge 1, the first transfer on any port completes at edge 259. Before that ``apb_pready_o``, ``rec_tready_o`` and ``loss_ready_o`` are low, so an APB transfer started earlier is held in its access phase. ``bs_tvalid_o`` stays low until a frame produces output. There is one reset domain, so no part of the block can be reset alone.
+There is one reset domain, so no part of the block can be reset alone. While ``rst_ni`` is low, ``apb_pready_o``, ``apb_pslverr_o``, ``rec_tready_o``, ``bs_tvalid_o``, ``axi_bready_o``, ``loss_ready_o`` and ``irq_o`` are low. The other outputs are not specified during reset, except the constant outputs of the write master. The deassertion of ``rst_ni`` passes through a two-stage synchronizer. The block then clears its histogram banks and sets every quantization entry to 1 in a sweep of 256 cycles.
 
-A reset in the middle of traffic abandons every frame in flight. Whatever the receiver already holds of that frame is incomplete, and the stream restarts with the frame header packet of the first frame after reset. The frame number restarts at 0.
+Count the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high as edge 1. The first transfer on each port then completes as follows.
+
+.. list-table:: First transfer after reset
+   :header-rows: 1
+
+   * - port
+     - first transfer
+   * - APB
+     - edge 259, an access phase that began earlier is held with PREADY low until then
+   * - record input
+     - edge 259
+   * - loss report
+     - edge 259
+   * - write response (B)
+     - edge 259
+   * - bitstream output
+     - only once a frame produces output
+   * - write address and data (AW, W)
+     - never in this release
+
+A reset returns every register, counter and quantization entry to its reset value, makes the built-in default table set current, discards a built set not yet installed and restarts the frame number at 0. A reset in the middle of traffic abandons every frame in flight, so whatever the receiver already holds of such a frame is incomplete. The stream restarts with the frame-header packet of the first frame after reset.
 
 Record format
 -------------
@@ -234,15 +300,15 @@ A record carries one MCU. It is one header beat followed by sample beats, and TL
      - ignored
    * - 79:64
      - mv_x
-     - link mode horizontal vector, ignored in JPEG mode
+     - link-mode horizontal vector, ignored in JPEG mode
    * - 95:80
      - mv_y
-     - link mode vertical vector, ignored in JPEG mode
+     - link-mode vertical vector, ignored in JPEG mode
    * - 127:96
      - reserved
      - ignored
 
-The sample beats hold 8-bit samples, 16 to a beat, the first sample in bits 7:0. Each component plane of the MCU is sent in raster order, luma first, then Cb, then Cr. A 16-sample-wide plane takes one beat per row. An 8-sample-wide plane takes two rows per beat, the upper row in bits 63:0. Samples outside the picture must already be filled in by the sender, so every MCU is whole.
+The sample beats hold 8-bit samples, 16 to a beat, the first sample in bits 7:0. Each component plane of the MCU is sent in raster order, luma first, then Cb, then Cr. A plane 16 samples wide takes one beat per row. A plane 8 samples wide takes two rows per beat, the even row in bits 63:0 and the odd row in bits 127:64. Samples outside the picture must already be filled in by the sender, so every MCU is whole.
 
 .. list-table:: MCU shapes
    :header-rows: 1
@@ -273,12 +339,21 @@ The sample beats hold 8-bit samples, 16 to a beat, the first sample in bits 7:0.
      - 12
      - 13
 
-Y0 is the upper left 8x8 luma block of the MCU, Y1 the upper right, Y2 the lower left and Y3 the lower right. A record is short when TLAST comes before its last beat, and overlong when TLAST is not set on its last beat. Records of a frame are sent in raster order of MCUs, starting with the record at MCU (0, 0), which has sof set. A record with sof set always starts a new frame, whatever its address. The handling of every deviation is given in the specification, section "Errors".
+Y0 is the upper left 8x8 luma block of the MCU, Y1 the upper right, Y2 the lower left and Y3 the lower right. A frame's records are sent in raster order of MCUs, starting with the record at MCU (0, 0), which has sof set. A record is short when TLAST comes before its last beat, the header beat included, and overlong when TLAST is not set on its last beat. The handling of short, overlong, misplaced and surplus records is given in the specification, section "Errors".
+
+Record acceptance
+-----------------
+
+Once reset has ended, a header beat is accepted whenever no earlier header is held. A header that cannot proceed at once is held, and ``rec_tready_o`` stays low until it proceeds. The sample beats of a record are then accepted one per cycle unless the block stalls, and the next header can follow the TLAST beat in the next cycle. A record at the next MCU position of the open frame needs one of two record slots, and a slot is freed when its samples have been read into the transform. Backpressure at the bitstream output stalls the block stage by stage back to the record input, and no record is dropped.
+
+A frame starts in the cycle after the first cycle in which a header with sof set is accepted or held, and STATUS.FRAME_OPEN and STATUS.BUILD_BUSY are both low. That next cycle is the frame-start cycle. STATUS.FRAME_OPEN rises in it, and at its end the registers are copied into the frame's shadow and FRAME_NUM takes the frame's number. The records of the frame, the first one included, are checked against the shadow once the frame-start check of the specification, section "Rate guard", has passed, so the first sample beat is accepted only after that check. A header without sof that arrives before the first frame after reset, after the last MCU position of its frame, or after its frame was rejected or ended by a parity error, is accepted and its record discarded at once.
+
+While the next MCU position of the open frame is the last of its slice, no beat is accepted, other than the remaining beats of a record already being discarded, until the frame-header packet has left, every earlier MCU of the frame has passed the mode decision, and at most one of them is still being turned into symbols. The whole record is held, not only its last beat, because a short record can end on any beat. This gate keeps the time from the acceptance of a slice's last record to its TLAST within the target of 1,200 cycles, which ``make test`` checks in the suites top_regs and top_review.
 
 Bitstream packets
 -----------------
 
-Every frame that is not rejected leaves as one frame-header packet followed by one packet per slice, in slice order. The concatenation of these packets is a complete baseline JPEG file.
+Every frame that is not rejected leaves as one frame-header packet followed by one packet per slice, in slice order. The concatenation of these packets is a complete baseline JPEG file. A frame ended by a parity error is the exception, and its last packet is cut short as the specification describes in section "Errors".
 
 .. list-table:: JPEG packets
    :header-rows: 1
@@ -288,9 +363,9 @@ Every frame that is not rejected leaves as one frame-header packet followed by o
    * - frame header
      - SOI, DQT, DHT, SOF0, DRI, SOS
    * - slice
-     - for each MCU row of the slice: entropy-coded data, 1-bit padding to a byte boundary, then RSTn, or EOI after the last row of the frame
+     - for each MCU row of the slice the entropy-coded data, padding to a byte boundary, then RSTn, or EOI after the last row of the frame
 
-The frame header is written exactly as follows. All lengths are big-endian as in ITU-T T.81.
+The frame header is written exactly as follows, with every length big-endian as in ITU-T T.81.
 
 .. list-table:: Frame-header segments
    :header-rows: 1
@@ -300,22 +375,22 @@ The frame header is written exactly as follows. All lengths are big-endian as in
    * - SOI
      - FF D8
    * - DQT
-     - FF DB, length, then for each table (table 0, then table 1 unless grayscale) the byte 0x0t and 64 entries in zigzag order, taken from the bank that the frame's CTRL.QBANK names
+     - FF DB, length, then for each table (table 0, then table 1 unless grayscale) the byte 0x0t and its 64 entries in zigzag order, taken from the bank that the frame's shadowed CTRL.QBANK names
    * - DHT
-     - FF C4, length, then luma DC (class 0, id 0), luma AC (class 1, id 0), and unless grayscale chroma DC (class 0, id 1) and chroma AC (class 1, id 1), each as its class and id byte, 16 BITS counts and HUFFVAL
+     - FF C4, length, then luma DC (class 0, id 0), luma AC (class 1, id 0), and unless grayscale chroma DC (class 0, id 1) and chroma AC (class 1, id 1), each as its class and id byte, 16 BITS counts and HUFFVAL, from the table set current for the frame
    * - SOF0
-     - FF C0, length, precision 8, height, width, component count (1 or 3), then per component its id (1, 2, 3), sampling byte and table byte
+     - FF C0, length, precision 8, SIZE.HEIGHT, SIZE.WIDTH, component count (1 or 3), then per component its id (1, 2, 3), sampling byte and quantization table
    * - DRI
      - FF DD 00 04, then the number of MCU columns as the restart interval
    * - SOS
      - FF DA, length, component count, per component its id and table byte (0x00 for luma, 0x11 for chroma), then 00 3F 00
 
-.. list-table:: Sampling factors in SOF0 (luma, Cb, Cr)
+.. list-table:: Components in SOF0
    :header-rows: 1
 
    * - chroma format
-     - sampling bytes
-     - quantization tables
+     - sampling bytes (Y, Cb, Cr)
+     - quantization tables (Y, Cb, Cr)
    * - grayscale
      - 0x11
      - 0
@@ -329,7 +404,7 @@ The frame header is written exactly as follows. All lengths are big-endian as in
      - 0x11, 0x11, 0x11
      - 0, 1, 1
 
-The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows from 0 at the top of the frame. Each 0xFF byte of entropy-coded data is followed by a stuffed 0x00. Padding bits are ones. A slice packet ends with the marker that follows its last row.
+The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows from 0 at the top of the frame. Padding bits are ones. Every 0xFF byte of entropy-coded data, a padded byte included, is followed by a stuffed 0x00. A slice packet ends with the marker that follows its last row.
 
 .. list-table:: TUSER
    :header-rows: 1
@@ -353,7 +428,64 @@ The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. A transfer to an address with PADDR[1:0] not zero, or to an address not listed, completes with PSLVERR and reads 0. A write to a read-only register completes without error and changes nothing. Reserved bits read 0 and ignore writes. Every transfer other than a successful QT write has exactly one wait state, so PREADY rises in the second access-phase cycle. A read returns the value the register held one cycle before PREADY.
+Registers are 32 bits wide at word addresses from 0x000 to 0x7FC. Reserved bits read 0 and ignore writes. Reads have no side effects. A read returns the value that the register held in the cycle before the one in which PREADY is high.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - type
+     - read
+     - write
+   * - RO
+     - value
+     - completes without error and changes nothing
+   * - RW
+     - value
+     - sets the writable bits
+   * - RW1C
+     - value
+     - clears every bit written as 1
+   * - WC
+     - value
+     - clears the register, whatever the data
+
+.. list-table:: APB responses
+   :header-rows: 1
+
+   * - transfer
+     - PREADY in access-phase cycle
+     - PSLVERR
+     - effect
+   * - read of a listed register or a QT entry
+     - 2
+     - 0
+     - returns the value
+   * - write to a listed register, all strobes high
+     - 2
+     - 0
+     - as its access type
+   * - read or write with PADDR[1:0] not 0, or to an address not listed
+     - 2
+     - 1
+     - reads 0, changes nothing
+   * - write with any PSTRB bit low
+     - 2
+     - 1
+     - changes nothing
+   * - QT write with data bits 7:0 equal to 0
+     - 2
+     - 1
+     - changes nothing
+   * - QT write to the bank in use, while STATUS.FRAME_OPEN is high in the completing cycle
+     - 23
+     - 1
+     - changes nothing
+   * - any other QT write
+     - 23
+     - 0
+     - writes the entry and its reciprocal
+
+A QT write holds PREADY low while the block computes the entry's reciprocal, and the bank check is made in the completing cycle. The bank in use is the one named by the open frame's shadowed CTRL.QBANK, and in the frame-start cycle the one named by CTRL.QBANK. Until edge 259 after a reset every transfer is held with PREADY low.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -371,93 +503,180 @@ Registers are 32 bits wide at word addresses. A transfer to an address with PADD
    * - 0x004
      - CTRL
      - RW
-     - 0
-     - [0] MODE (0 JPEG, 1 link), [2:1] CHROMA (0 grayscale, 1 4:2:0, 2 4:2:2, 3 4:4:4), [3] ADAPT, [4] QBANK
+     - 0x00000000
+     - frame control, shadowed
    * - 0x008
      - SIZE
      - RW
-     - 0
-     - [12:0] WIDTH, [28:16] HEIGHT, in luma samples
+     - 0x00000000
+     - frame size, shadowed
    * - 0x00C
      - SLICE
      - RW
-     - 0
-     - [9:0] MCU rows per slice
+     - 0x00000000
+     - slice height, shadowed
    * - 0x010
      - BUDGET
      - RW
      - 0xFFFFFFFF
-     - slice budget in bits, counting every byte of a slice packet
+     - slice budget in bits, counting every byte of a slice packet, shadowed
    * - 0x014
      - LAMBDA
      - RW
-     - 0
-     - [15:0] link mode rate weight, shadowed and unused in JPEG mode
+     - 0x00000000
+     - link-mode rate weight, shadowed, unused in JPEG mode
    * - 0x018
      - REFRESH
      - RW
-     - 0
-     - [7:0] link mode refresh width in MCU columns, shadowed and unused in JPEG mode
+     - 0x00000000
+     - link-mode refresh width, shadowed, unused in JPEG mode
    * - 0x01C
      - VRANGE
      - RW
-     - 0
-     - [7:0] horizontal and [23:16] vertical vector range in samples, link mode, shadowed and unused in JPEG mode
+     - 0x00000000
+     - link-mode vector ranges, shadowed, unused in JPEG mode
    * - 0x020
      - STATUS
      - RO
-     - 0
-     - [0] INIT_DONE, [1] FRAME_OPEN, [2] BUILD_BUSY, [3] SET_PENDING, [5:4] CUR_SET (0 default, 1 half 0, 2 half 1)
+     - 0x00000001
+     - block state
    * - 0x024
      - EVENT
      - RW1C
-     - 0
-     - sticky event bits, listed below
+     - 0x00000000
+     - sticky event bits
    * - 0x028
      - IRQ_EN
      - RW
-     - 0
-     - one enable per EVENT bit
+     - 0x00000000
+     - one interrupt enable per EVENT bit
    * - 0x02C
      - FRAME_NUM
      - RO
-     - 0
-     - [15:0] number of the frame started last
+     - 0x00000000
+     - number of the frame started last
    * - 0x040 to 0x06C
      - CNT_*
-     - RW
-     - 0
-     - event counters, one per EVENT bit in bit order, each at 0x040 plus 4 times the bit, saturating at 0xFFFFFFFF, cleared by any write
+     - WC
+     - 0x00000000
+     - one event counter per EVENT bit, at 0x040 plus 4 times the bit
    * - 0x080
      - SLICE_BITS
      - RO
-     - 0
-     - counted entropy-coded bits of the last slice finished by the mode decision, without stuffing, padding or markers
+     - 0x00000000
+     - counted bits of the last slice that the mode decision finished
    * - 0x084
      - SLICE_BYTES
      - RO
-     - 0
+     - 0x00000000
      - bytes of the last slice packet that left the block
    * - 0x088
      - SLICE_BYTES_MAX
-     - RW
-     - 0
-     - largest SLICE_BYTES since it was last written, any write clears it
+     - WC
+     - 0x00000000
+     - largest SLICE_BYTES since reset or since the last write
    * - 0x08C
      - BUILD_CYCLES
      - RO
-     - 0
+     - 0x00000000
      - cycles taken by the last table build
    * - 0x090
      - FB_BOUND
      - RO
-     - 0
-     - fallback bound F in bits of the frame started last, the larger of the current and the default set
+     - 0x00000000
+     - fallback bound F in bits that the check of the frame started last used
    * - 0x400 to 0x7FC
      - QT
      - RW
+     - 0x00000001
+     - quantization entries
+
+.. list-table:: Register fields
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - description
+   * - CTRL
+     - 0
+     - MODE
+     - 0 JPEG, 1 link mode, which this release rejects
+   * - CTRL
+     - 2:1
+     - CHROMA
+     - 0 grayscale, 1 4:2:0, 2 4:2:2, 3 4:4:4
+   * - CTRL
+     - 3
+     - ADAPT
+     - count the frame's symbols for a table build, and install a built set at the frame's start
+   * - CTRL
+     - 4
+     - QBANK
+     - quantization bank of the frame
+   * - SIZE
+     - 12:0
+     - WIDTH
+     - width in luma samples, 1 to 4096
+   * - SIZE
+     - 28:16
+     - HEIGHT
+     - height in luma samples, 1 to 2176
+   * - SLICE
+     - 9:0
+     - ROWS
+     - MCU rows per slice, at least 1
+   * - BUDGET
+     - 31:0
+     - BUDGET
+     - bits per slice packet
+   * - LAMBDA
+     - 15:0
+     - LAMBDA
+     - rate weight
+   * - REFRESH
+     - 7:0
+     - COLUMNS
+     - refresh band width in MCU columns
+   * - VRANGE
+     - 7:0
+     - HORIZONTAL
+     - horizontal vector range in samples
+   * - VRANGE
+     - 23:16
+     - VERTICAL
+     - vertical vector range in samples
+   * - STATUS
+     - 0
+     - INIT_DONE
+     - the reset sweep has finished, reads 1 in every transfer that completes
+   * - STATUS
      - 1
-     - quantization entries, described below
+     - FRAME_OPEN
+     - a frame is open, from its frame-start cycle until its verdict when it is rejected, or else until two edges after the edge that transfers its last beat, later for a frame ended by a parity error
+   * - STATUS
+     - 2
+     - BUILD_BUSY
+     - a table build is running
+   * - STATUS
+     - 3
+     - SET_PENDING
+     - a built set waits to be installed
+   * - STATUS
+     - 5:4
+     - CUR_SET
+     - current table set, 0 the built-in default, 1 half 0, 2 half 1
+   * - FRAME_NUM
+     - 15:0
+     - FRAME_NUM
+     - taken at every frame start, rejected frames included, from 0 after reset, wrapping at 16 bits
+
+Writes to CTRL, SIZE, SLICE, BUDGET, LAMBDA, REFRESH and VRANGE take effect at the next frame start, when they are copied into the frame's shadow. A frame whose shadowed values are out of range is rejected as given in the specification, section "Frames and slices". Counters saturate at 0xFFFFFFFF. SLICE_BITS excludes stuffing, padding and markers, and is exact only for frames that are not ended by a parity error.
+
+Quantization entries are 8 bits wide, one per word. The entry for bank b, table t and natural index k (row v, column u, k = 8v + u) is at 0x400 + 4(128b + 64t + k). A write takes the entry from bits 7:0 and ignores the rest. A read returns the entry in bits 7:0.
+
+Events and interrupt
+--------------------
 
 .. list-table:: EVENT bits (also the order of CNT_* and IRQ_EN)
    :header-rows: 1
@@ -473,28 +692,28 @@ Registers are 32 bits wide at word addresses. A transfer to an address with PADD
      - a record did not end on its last beat
    * - 2
      - ORDER
-     - a record's address was not the next MCU of the frame
+     - a record's address was not the next MCU position of the open frame
    * - 3
      - CUT_SHORT
-     - a start-of-frame record closed a frame that was missing MCUs
+     - a start-of-frame record closed a frame that still had MCU positions
    * - 4
      - EXTRA_REC
-     - a record arrived after the frame's last MCU, or after its frame was aborted or rejected, and was discarded
+     - a record was discarded because it came before the first frame after reset, after the last MCU of its frame, or after its frame was rejected or ended by a parity error
    * - 5
      - PARITY
-     - a code table look-up failed its parity check
+     - a code table look-up failed its parity check and the frame was ended
    * - 6
      - REJECT
-     - a frame was rejected at frame start
+     - a frame was rejected at its frame-start check
    * - 7
      - FALLBACK
-     - an MCU was coded as a fallback by the rate guard
+     - the rate guard coded an MCU as a fallback
    * - 8
      - LOSS
      - a loss report was accepted
    * - 9
      - FRAME_DONE
-     - the last packet of a frame left the block, except for a frame ended by a parity error
+     - the last packet of a frame left the block, for every frame that is neither rejected nor ended by a parity error
    * - 10
      - BUILD_DONE
      - a table build finished
@@ -502,29 +721,47 @@ Registers are 32 bits wide at word addresses. A transfer to an address with PADD
      - AXI_ERR
      - a write response other than OKAY was accepted
 
-Quantization entries are 8 bits wide, one per word. The entry for bank b, table t and natural index k (row v, column u, k = 8v + u) is at 0x400 + 4(128b + 64t + k). A write of 0 completes with PSLVERR and changes nothing. A write to the bank named by the shadowed QBANK while a frame is open completes with PSLVERR and changes nothing. A successful write holds PREADY low while the block computes the entry's reciprocal, so PREADY rises in the 23rd access-phase cycle. A QT write that reaches the bank check also takes these 23 cycles before its PSLVERR. A read returns the entry in bits 7:0.
-
-An EVENT bit is set two cycles after the cycle in which its cause occurs, and ``irq_o`` follows EVENT and IRQ_EN one cycle later.
-
-Writes to CTRL, SIZE, SLICE, BUDGET, LAMBDA, REFRESH and VRANGE take effect at the next frame start, when they are copied into the frame's shadow. STATUS.FRAME_OPEN is high from a frame's start until its last packet has left, for an aborted frame too, or until the verdict when it is rejected. The frame number is taken at frame start and increments at every frame start, rejected frames included, wrapping at 16 bits.
+An EVENT bit and its counter change at the same edge, and the counter counts one per cycle in which the event occurs. LOSS and AXI_ERR are set at the edge that transfers the report or response. SHORT_REC and LONG_REC found at a sample beat are set one edge after the edge that accepts that beat. FRAME_DONE is set two edges after the edge that transfers the frame's last beat, at the same edge at which STATUS.FRAME_OPEN falls. REJECT is set at the edge at which STATUS.FRAME_OPEN falls for the rejected frame, and BUILD_DONE at the edge at which STATUS.BUILD_BUSY falls. The other events arise inside the block, and their timing at the ports is not specified. ``irq_o`` follows EVENT and IRQ_EN one edge later.
 
 Requests that meet
 ------------------
 
-.. list-table:: Outcomes of simultaneous requests
+.. list-table::
    :header-rows: 1
 
-   * - requests in the same cycle
+   * - requests
      - outcome
-   * - an APB write completes to a shadowed register in the frame-start cycle
+   * - an APB write to a shadowed register completes in the frame-start cycle
      - the shadow takes the value from before the write, and the write applies from the next frame
-   * - an APB write completes to EVENT while the block sets a bit
-     - a bit that the block sets in that cycle stays set, other written ones clear
-   * - an APB write clears a counter while its event occurs
+   * - a QT write completes in the cycle before the frame-start cycle
+     - the frame uses the new entry
+   * - a QT write to the bank in use completes in the frame-start cycle or while the frame is open
+     - PSLVERR, and the entry is unchanged
+   * - a QT write to the other bank completes while a frame is open
+     - the entry is written and the open frame is unaffected
+   * - CTRL.QBANK is written while a frame is open
+     - the bank in use stays the one in the frame's shadow until the next frame start
+   * - an APB write to EVENT completes in a cycle in which the block sets a bit
+     - a bit that the block sets in that cycle stays set, and the other bits written as 1 clear
+   * - an APB write to a counter completes in a cycle in which its event occurs
      - the counter reads 1 afterwards
-   * - an APB write to the QT bank that a frame is shadowing in the frame-start cycle
-     - the write completes with PSLVERR, as the frame is open from that cycle
-   * - a loss report is accepted in the frame-start cycle
-     - it is counted, the order is free in this release because a report has no other effect
+   * - an APB write to SLICE_BYTES_MAX completes in the cycle in which a slice's byte count is taken
+     - SLICE_BYTES_MAX takes that slice's byte count
+   * - a register changes at the edge that begins the cycle in which a read of it completes
+     - the read returns the value from before that change
+   * - a loss report is accepted in the frame-start cycle, or names the current or a later frame
+     - it is counted and flagged, and the order is free because a report has no other effect in this release
+   * - a loss report and a write response are accepted in the same cycle
+     - both events are set and counted
    * - a start-of-frame record is presented while the previous frame is still in flight
-     - the header beat is accepted into jv_mbuf's header register (specification, section "Frames and slices") and held there, and the sample beats wait with TREADY low until the previous frame has left and its table build has finished
+     - its header beat is accepted and held, and its sample beats wait with TREADY low until the frame has started and passed its check
+   * - a start-of-frame record is presented while the open frame still has MCU positions
+     - the open frame is closed as the specification describes in section "Errors", and the record then starts the next frame
+   * - the record at the last MCU of a slice is presented while earlier MCUs are in the pipeline
+     - the whole record waits at the slice-end gate of section "Record acceptance"
+   * - a frame ends while a table build from its counts runs
+     - the next frame starts only after the build has finished
+   * - the bitstream output is held with TREADY low
+     - records back up to the record input, and APB, loss reports and write responses are still served
+   * - reset is asserted during an APB transfer
+     - PREADY stays low, and the transfer completes at edge 259 or later against the reset state

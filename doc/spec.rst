@@ -31,7 +31,7 @@ The MCU path is a chain of decoupled stages. jv_mbuf stores a record in a free s
 Frames and slices
 -----------------
 
-Once reset has ended, jv_mbuf accepts a header beat into its header register whenever that register is empty, with one exception for the last MCU of a slice given below. The sample beats of the record are accepted once the header has been checked and the record can be stored or discarded. A record at the next MCU position with a free slot is checked in the cycle of its header beat, so its sample beats can follow without a gap. While the next MCU position of the open frame is the last of its slice, jv_mbuf accepts no beat, other than those of a record being discarded, until the condition of section "Latency" holds. A header with sof set is held until the previous frame has left the block and jv_huff is not building. The frame starts in the cycle after the first cycle in which both hold, which can be the cycle of the header's acceptance, and jv_regs copies the registers into the frame's shadow in the cycle of the start. The header and the records that follow are checked only once the shadow is loaded, so no record of a frame is checked against the descriptor of another frame. Records that arrive before the first start-of-frame record after reset are discarded with EVENT.EXTRA_REC. jv_md then checks the frame (section "Rate guard"), and a frame that passes produces its frame-header packet while its records flow in.
+jv_mbuf accepts records and starts frames as given in "Joist-VENC interface", section "Record acceptance". It holds a start-of-frame header until the previous frame has left the block and jv_huff is not building, and it signals the start to jv_regs, which copies the registers into the frame's shadow at the end of the frame-start cycle. jv_md then checks the frame (section "Rate guard"). Records are checked only against the shadow once that check has passed, so no record of a frame is checked against the descriptor of another frame. A frame that passes produces its frame-header packet while its records flow in.
 
 The MCU of a frame is 8x8 luma samples for grayscale and 4:4:4, 16x8 for 4:2:2 and 16x16 for 4:2:0. The frame has ceil(WIDTH / MCU width) MCU columns and ceil(HEIGHT / MCU height) MCU rows. A slice is SLICE.ROWS MCU rows, and the last slice of a frame holds the rows that remain. The restart interval is one MCU row, so a restart marker follows every row but the last, and the DC predictors of all components are reset to 0 at the start of every row.
 
@@ -62,16 +62,16 @@ The quantizer uses the reciprocal of each entry Q (1 to 255),
 
 computed when the entry is written, by a restoring divider in jv_regs (21 bits, no divide operator). The quantized coefficient is
 
-  q = sign(F) ((|F| RCP(Q) + 2^27) >> 28),
+  q = sign(F) ((\|F\| RCP(Q) + 2^27) >> 28),
 
-with sign(0) = +1. q fits 12 bits, and |q| is at most 1024 for DC and 1023 for AC.
+with sign(0) = +1. q fits 12 bits, and \|q\| is at most 1024 for DC and 1023 for AC.
 
-With these widths the error of F / 256 against a double-precision DCT is below 0.012 for every block, so q equals the rounded double-precision quotient except where that quotient lies within 1/64 of a rounding boundary.
+With these widths q equals the rounded double-precision quotient except where that quotient lies within 1/64 of a rounding boundary. The model's tests under ``make test`` find the error of F / 256 against SciPy's double-precision DCT below 0.012 on extreme and random blocks, and the xfm suite checks the same agreement for the RTL.
 
 Symbols
 -------
 
-jv_sym scans each block of a coefficient slot in the zigzag order of T.81. The DC difference d = q(0) - P is coded as its category c (the bit length of |d|, 0 for d = 0) in the DC table of the component, followed by c extra bits: d itself when d is positive, d + 2^c - 1 otherwise. P is the predictor of the component (Y, Cb or Cr), 0 at the start of every MCU row, and then the q(0) of the previous block of that component. The AC coefficients 1 to 63 are coded as run/size symbols (run of zeros in the upper four bits, size in the lower four) with the same extra-bit rule. A run of 16 or more zeros before a nonzero coefficient emits ZRL (0xF0) for each 16. When the last nonzero coefficient is not at position 63, EOB (0x00) follows it. Luma blocks use tables 0 (DC) and 1 (AC), chroma blocks tables 2 and 3.
+jv_sym scans each block of a coefficient slot in the zigzag order of T.81. The DC difference d = q(0) - P is coded as its category c (the bit length of \|d\|, 0 for d = 0) in the DC table of the component, followed by c extra bits that hold d when d is positive and d + 2^c - 1 otherwise. P is the predictor of the component (Y, Cb or Cr), 0 at the start of every MCU row, and then the q(0) of the previous block of that component. The AC coefficients 1 to 63 are coded as run/size symbols (run of zeros in the upper four bits, size in the lower four) with the same extra-bit rule. A run of 16 or more zeros before a nonzero coefficient emits ZRL (0xF0) for each 16. When the last nonzero coefficient is not at position 63, EOB (0x00) follows it. Luma blocks use tables 0 (DC) and 1 (AC), chroma blocks tables 2 and 3.
 
 An MCU is coded in one of three ways. A coded MCU uses all its coefficients. A fallback MCU keeps each block's q(0) and codes its DC difference as above, then EOB, as if every AC coefficient were 0. A fill MCU codes every block with DC category 0 and EOB and leaves the predictors unchanged, so the decoder repeats the predicted DC.
 
@@ -97,7 +97,7 @@ The pseudo-symbol has the largest length and would take the last code of that le
 
 The back half is the half that is not current. While the default set is current, it is the half that the previous build did not write, which makes it half 0 for the first build after reset. The built set is written into the back half of the double-buffered code table, each entry with an even parity bit over code and length, and into the back half of the DHT store. It becomes current at the next frame start at which the shadowed CTRL.ADAPT is set, and any later build waits for that. While ADAPT is clear the current set does not change and no build runs. A rejected frame selects its set at frame start like any other frame, so a pending set is installed when its ADAPT is set. The frame-header packet carries the set that is current for the frame, and every symbol of the frame is coded with it.
 
-A look-up whose stored parity does not match raises EVENT.PARITY. From the next frame start the default set is current and a built set not yet installed is discarded, until a set built after that frame start replaces it. The default set is held in a constant table and cannot fail parity.
+A look-up whose stored parity does not match raises EVENT.PARITY. From the next frame start, in either mode, the default set is current and a built set not yet installed is discarded, until a set built after that frame start replaces it. The default set is held in a constant table and cannot fail parity.
 
 Rate guard
 ----------
@@ -112,7 +112,7 @@ The fallback bound F of a table set is the largest cost of one fallback MCU. For
 
 which adds one stuffed byte for each byte that the MCU's bits can complete. At every frame start jv_md computes F for the current set and for the default set from the length lanes. The frame is rejected when BUDGET is below 31 R_max + N_max max(F_current, F_default), with R_max = min(SLICE.ROWS, MCU rows) and N_max = R_max times the MCU columns. FB_BOUND reports the larger F.
 
-The packer keeps D, the data bits of the open slice: the Huffman codes and extra bits of every symbol, plus 8 for every completed data byte that it stuffed. Padding, the stuffing of a byte completed by padding, and markers are not in D. Before MCU j of the slice (from 0), with n the MCUs left in the slice including j, the guard takes the committed bound
+The packer keeps D, the data bits of the open slice. D counts the Huffman codes and extra bits of every symbol, plus 8 for every completed data byte that the packer stuffed. Padding, the stuffing of a byte completed by padding, and markers are not in D. Before MCU j of the slice (from 0), with n the MCUs left in the slice including j, the guard takes the committed bound
 
   U = D(j - 2) + a(j - 1),
 
@@ -126,7 +126,7 @@ F is that of the frame's set. A fill MCU is coded as such whatever the guard say
 Errors
 ------
 
-jv_mbuf knows the next MCU position P of the open frame. A record whose address equals P is stored, and a job for P is issued. A short record (TLAST before its last beat) or an overlong one (no TLAST on its last beat, excess beats consumed up to TLAST) raises SHORT_REC or LONG_REC and becomes a fill MCU. A record whose address lies ahead of P in raster order inside the frame raises ORDER, fill MCUs are issued for the positions it skipped, and the record is then taken at its own address. A record behind P or outside the frame raises ORDER and is discarded. A record after the frame's last position is discarded with EXTRA_REC.
+jv_mbuf knows the next MCU position P of the open frame. A record whose address equals P is stored, and a job for P is issued. A short record (TLAST before its last beat) or an overlong one (no TLAST on its last beat, excess beats consumed up to TLAST) raises SHORT_REC or LONG_REC and becomes a fill MCU. A record whose address lies ahead of P in raster order inside the frame raises ORDER, fill MCUs are issued for the positions it skipped, and the record is then taken at its own address. A record behind P or outside the frame raises ORDER and is discarded. A record without sof that arrives while no frame is running, because it follows the frame's last position, precedes the first frame after reset or belongs to a rejected or aborted frame, is discarded with EXTRA_REC.
 
 A start-of-frame record always closes the open frame. If positions remain, jv_mbuf raises CUT_SHORT and issues fill MCUs for them, so every restart interval stays exact and the frame ends with EOI. The record then waits as the start of the next frame.
 
@@ -137,14 +137,13 @@ No error stops the block. Every slice or frame that ends early is closed with pa
 Latency
 -------
 
-jv_mbuf accepts no beat of a slice's last record, its header included, until the frame-header packet of the frame has left, jv_md is idle, jv_sym has at most one MCU in hand and no job waits in jv_mbuf. The whole record is held, not only its final beat, because a short record can end on any beat. The last MCU then waits behind at most one MCU of symbols, so its slice's TLAST leaves within 1,200 cycles of the acceptance of the record's last beat.
+jv_mbuf forms the slice-end gate of "Joist-VENC interface", section "Record acceptance", from hdr_done_i, md_idle_i, sym_le1_i and an empty job queue. Behind the gate the slice's last MCU waits behind at most one MCU of symbols, which keeps its TLAST within the 1,200-cycle target given there.
 
 Link mode rules
 ---------------
 
-The link mode is not in this release. These rules are fixed now because they decide state that the JPEG path already shares.
+The link mode is not built. The following rules belong to it and are part of this specification, because the JPEG path shares the state that they decide.
 
 * After reset, and whenever the link frame size changes, an intra frame is required. The request clears only when a link frame has been accepted and coded as intra.
 * Rejection is decided first at a link frame start. Pending invalid rows and a forced-intra request are cleared, and the refresh band and its records advance, only for an accepted frame.
 * Rows per slice and the vertical vector range of the current frame and of the four frames before it are kept, so a loss report is mapped to rows with the values of the frame it names and widened for each elapsed frame with that frame's range.
-* After a parity error the default set is current from the next frame start, in both modes, until a newly built set replaces it.

@@ -1,7 +1,7 @@
 Joist-VENC unit interfaces
 ==========================
 
-This manual gives the ports between the units of jv_venc and the timing of each handshake. Types and widths are those of jv_pkg. Every valid/ready pair transfers in a cycle in which both are high, and a valid, once raised, stays high with its payload stable until the transfer. A fixed-latency read returns its data the given number of cycles after the cycle in which the request is presented, with no handshake.
+jv_venc is built from seven units and four common blocks, connected by valid/ready handshakes, fixed-latency reads and one-cycle pulses. Types and widths are those of jv_pkg. Every valid/ready pair transfers in a cycle in which both are high, and a valid, once raised, stays high with its payload stable until the transfer. A fixed-latency read returns its data the given number of cycles after the cycle in which the request is presented, with no handshake.
 
 Common blocks
 -------------
@@ -24,7 +24,7 @@ Common blocks
    * - jv_fifo
      - WIDTH, DEPTH
      - clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i, out_valid_o, out_ready_i, out_data_o, count_o
-     - first-word fall-through, in_ready_o low when full
+     - first-word fall-through, in_ready_o low when full, held in jv_ram_1r1w above 4,096 bits and in flops otherwise
    * - jv_rst_sync
      - none
      - clk_i, rst_ni, rst_no
@@ -46,7 +46,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
      - dir
      - type
      - description
-   * - apb_* , loss_*, irq_o
+   * - apb_*, loss_*, irq_o
      - 
      - 
      - the top-level ports of the same names
@@ -480,4 +480,4 @@ jv_huff_hist holds two histogram banks. One counts the events of the open frame 
 
 rd_ready_o is low for up to two cycles after a swap, while events accepted before it are still written into the bank that is now held. jv_huff_build drives the read port through hist_rd_valid_o, hist_rd_ready_i, hist_rd_table_o, hist_rd_symbol_o and hist_rd_clear_o and takes the counts from hist_rd_count_valid_i and hist_rd_count_i. It reads the symbols of each table in ascending symbol value, one per cycle, always with the clear flag set. A start_i in the cycle of swap_i is allowed, because the builder issues its first read two cycles later and waits for rd_ready_o.
 
-The builder works on one table at a time in the order of jv_table_e. For each table it writes BITS to DHT indices 0 to 15 and then, for each symbol in ascending symbol value, the code table entry together with the symbol's HUFFVAL byte. The duration of a build does not depend on the counts. With rd_ready_o high throughout, done_o is high 17,055 cycles after the cycle of start_i, and each AC table takes 6,559 of them.
+The builder works on one table at a time in the order of jv_table_e. For each table it writes BITS to DHT indices 0 to 15 and then, for each symbol in ascending symbol value, the code table entry together with the symbol's HUFFVAL byte. The duration of a build does not depend on the counts. With rd_ready_o high throughout, done_o is high 17,055 cycles after the cycle of start_i, and each AC table takes 6,559 of them, as measured by the huff suite under ``make test``.
