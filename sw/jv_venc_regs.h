@@ -43,6 +43,13 @@
 #define JV_SIZE(width, height) \
   (((uint32_t)(width) & 0x1FFFu) | (((uint32_t)(height) & 0x1FFFu) << 16))
 
+/* SLICE fields */
+#define JV_SLICE_ROWS_MASK     0x3FFu
+
+/* VRANGE fields */
+#define JV_VRANGE(horizontal, vertical) \
+  (((uint32_t)(horizontal) & 0xFFu) | (((uint32_t)(vertical) & 0xFFu) << 16))
+
 /* STATUS fields */
 #define JV_STATUS_INIT_DONE    (1u << 0)
 #define JV_STATUS_FRAME_OPEN   (1u << 1)
@@ -50,6 +57,9 @@
 #define JV_STATUS_SET_PENDING  (1u << 3)
 #define JV_STATUS_CUR_SET_SHIFT 4u
 #define JV_STATUS_CUR_SET_MASK (3u << JV_STATUS_CUR_SET_SHIFT)
+#define JV_CUR_SET_DEFAULT     0u
+#define JV_CUR_SET_HALF0       1u
+#define JV_CUR_SET_HALF1       2u
 
 /* EVENT, IRQ_EN and counter index */
 enum jv_event {
@@ -64,8 +74,11 @@ enum jv_event {
   JV_EV_LOSS       = 8,
   JV_EV_FRAME_DONE = 9,
   JV_EV_BUILD_DONE = 10,
-  JV_EV_AXI_ERR    = 11
+  JV_EV_AXI_ERR    = 11,
+  JV_EV_COUNT      = 12
 };
+
+#define JV_EVENT_MASK          ((1u << JV_EV_COUNT) - 1u)
 
 /* TUSER fields of the bitstream output */
 #define JV_TUSER_KIND(tuser)   ((uint32_t)(tuser) & 0xFu)

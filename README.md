@@ -22,10 +22,10 @@ records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+ 
 
 ## Features
 
-- Baseline JPEG in grayscale, 4:2:0, 4:2:2 and 4:4:4, any size from one MCU up to 4096x2176, chosen per frame by register, for stills and Motion-JPEG.
+- Baseline JPEG in grayscale, 4:2:0, 4:2:2 and 4:4:4, any size up to 4096x2176, chosen per frame by register, for stills and Motion-JPEG.
 - One frame-header packet (SOI, DQT, DHT, SOF0, DRI, SOS) and one packet per slice of MCU rows, with a restart marker after every MCU row and EOI after the last. TUSER names the packet kind, frame and slice.
 - Forward DCT at one 8-sample row per cycle and a reciprocal-multiply quantizer, bit-exact with the integer arithmetic of the specification. Two quantization banks, written over APB, with reciprocals computed by a sequential divider.
-- Adaptive Huffman tables: each frame with CTRL.ADAPT set is counted, and optimal codes limited to 16 bits with the all-ones codeword reserved are built for the next frame in 17,055 cycles. Code tables are double buffered with a parity bit per entry.
+- Adaptive Huffman tables: each frame with CTRL.ADAPT set is counted, and optimal codes limited to 16 bits with the all-ones codeword reserved are built for the next frame with CTRL.ADAPT set in 17,055 cycles. Code tables are double buffered with a parity bit per entry.
 - A hard bit budget per slice. The rate guard codes an MCU only when the rest of the slice still fits at the fallback cost, and a frame whose budget cannot hold its largest slice is rejected at frame start.
 - Error handling that keeps the stream well formed and never hangs: short, overlong and out-of-order records, frames cut short by the next frame, records beyond a frame, and table parity errors, each with a sticky status bit, a counter and a maskable interrupt.
 - The AXI4 reference write master and the loss-report input are at the top level with their final signals. In this release the write master stays idle and loss reports are accepted and counted.
