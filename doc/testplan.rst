@@ -36,6 +36,9 @@ Suites
    * - top_review
      - ParityMidFrame420, ParityMidFrameGray, ParityAdaptOff, BudgetManyRows, BudgetShortLastSlice, RejectedFrameKeepsState, SliceLatencyShortLast, CutShortThenSofAhead
      - the cases of the second design review and the latency of short last records
+   * - top_corner
+     - FirstTransferEdges, ResetEveryPortMidFrame, FrameStartWrites, EventClearCoincidence, SizeLimits, LinkModeRejected, SmallAndNarrowFrames, RecordsCutInLastBlock, LongOutputStalls, SofWhileInFlight
+     - the first transfer on every port at edge 259, held over reset or offered then, resets in mid-frame with traffic on every port, writes and loss reports in the frame-start cycle, event and counter clears around the set cycle, rejection for every size, slice and mode reason, single-sample, narrow and 2176-tall frames, records cut in the last block or on the header beat, output stalls of thousands of cycles, and a start-of-frame header taken while the previous frame drains
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI

@@ -326,7 +326,8 @@ class LossAgent(uvm_component):
             dut.loss_slice.value = report.slice
             dut.loss_header.value = report.header
             await RisingEdge(dut.clk)
-            if dut.loss_ready.value == 1 and dut.rst_n.value == 1:
+            # a clear() during the cycle empties the queue and drops valid, so nothing transferred then
+            if dut.loss_valid.value == 1 and dut.loss_ready.value == 1 and dut.rst_n.value == 1 and self.queue:
                 self.accepted.append((cycles_now(), self.queue.popleft()))
                 if not self.queue:
                     dut.loss_valid.value = 0

@@ -206,7 +206,7 @@ class VencTest(uvm_test):
                         self.qt[bank][table][k] = value
 
     async def program_frame(self, spec):
-        ctrl = (spec.chroma << 1) | (spec.adapt << 3) | (spec.qbank << 4)
+        ctrl = getattr(spec, "mode", 0) | (spec.chroma << 1) | (spec.adapt << 3) | (spec.qbank << 4)
         await self.apb.write(regs.CTRL, ctrl)
         await self.apb.write(regs.SIZE, spec.width | (spec.height << 16))
         await self.apb.write(regs.SLICE, spec.rows_per_slice)
