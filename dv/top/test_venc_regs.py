@@ -21,9 +21,8 @@ class RegisterAccess(VencTest):
     async def body(self):
         # reset values
         for addr, value in sorted(regs.RESET_VALUE.items()):
-            expected = value | regs.STATUS_INIT_DONE if addr == regs.STATUS else value
             seen = await self.read_reg(addr)
-            assert seen == expected, f"reset value of 0x{addr:03x}: 0x{seen:08x}, expected 0x{expected:08x}"
+            assert seen == value, f"reset value of 0x{addr:03x}: 0x{seen:08x}, expected 0x{value:08x}"
         for bank in range(2):
             for table in range(2):
                 for k in range(64):

@@ -84,7 +84,7 @@ RESET_VALUE = {
     LAMBDA: 0,
     REFRESH: 0,
     VRANGE: 0,
-    STATUS: 0,
+    STATUS: STATUS_INIT_DONE,
     EVENT: 0,
     IRQ_EN: 0,
     FRAME_NUM: 0,
