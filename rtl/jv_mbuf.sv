@@ -64,8 +64,6 @@ module jv_mbuf
   logic [MCU_W-1:0] slice_rows_q;
   logic [MCU_W-1:0] last_slice_row_q;
   logic [BEAT_W-1:0] last_beat_q;
-  logic [MCU_IDX_W-1:0] slice_mcus_q;
-  logic [MCU_IDX_W-1:0] frame_mcus_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,8 +73,6 @@ module jv_mbuf
       slice_rows_q <= '0;
       last_slice_row_q <= '0;
       last_beat_q <= '0;
-      slice_mcus_q <= '0;
-      frame_mcus_q <= '0;
     end else begin
       geometry_q <= frame_begin_i;
       if (frame_begin_i) begin
@@ -88,8 +84,6 @@ module jv_mbuf
       end
       if (geometry_q) begin
         last_slice_row_q <= slice_rows_q - 1'b1;
-        slice_mcus_q <= MCU_IDX_W'(slice_rows_q) * MCU_IDX_W'(desc_i.mcu_cols);
-        frame_mcus_q <= MCU_IDX_W'(desc_i.mcu_rows) * MCU_IDX_W'(desc_i.mcu_cols);
       end
     end
   end
@@ -97,19 +91,14 @@ module jv_mbuf
   // next position of the open frame
   logic [MCU_W-1:0] pos_x_q;
   logic [MCU_W-1:0] pos_y_q;
-  logic [SLICE_W-1:0] slice_q;
   logic [MCU_W-1:0] slice_row_q;
-  logic [MCU_IDX_W-1:0] slice_left_q;
-  logic [MCU_IDX_W-1:0] frame_left_q;
   logic at_row_end;
   logic at_slice_end;
   logic at_frame_end;
-  logic [MCU_IDX_W-1:0] mcus_left;
 
-  assign at_row_end = pos_x_q == last_col_q;
+  assign at_row_end   = pos_x_q == last_col_q;
   assign at_slice_end = at_row_end && (slice_row_q == last_slice_row_q || pos_y_q == last_row_q);
   assign at_frame_end = at_row_end && pos_y_q == last_row_q;
-  assign mcus_left = slice_left_q < frame_left_q ? slice_left_q : frame_left_q;
 
   // state
   frame_state_e frame_state_q;
@@ -127,7 +116,6 @@ module jv_mbuf
   logic signed [15:0] mv_x_q;
   logic signed [15:0] mv_y_q;
   logic accept;
-
 
   // header in hand, the beat being accepted or the header register, which
   // holds a header until its record can proceed
@@ -358,10 +346,7 @@ module jv_mbuf
       abort_q <= 1'b0;
       pos_x_q <= '0;
       pos_y_q <= '0;
-      slice_q <= '0;
       slice_row_q <= '0;
-      slice_left_q <= '0;
-      frame_left_q <= '0;
     end else begin
       frame_start_q <= start_frame;
       abort_q <= abort_d;
@@ -379,10 +364,7 @@ module jv_mbuf
           frame_state_q <= FRAME_RUN;
           pos_x_q <= '0;
           pos_y_q <= '0;
-          slice_q <= '0;
           slice_row_q <= '0;
-          slice_left_q <= slice_mcus_q;
-          frame_left_q <= frame_mcus_q;
         end
       end
 
@@ -395,7 +377,6 @@ module jv_mbuf
       end
 
       if (advance) begin
-        frame_left_q <= frame_left_q - 1'b1;
         if (at_frame_end) begin
           frame_state_q <= FRAME_IDLE;
         end
@@ -406,14 +387,9 @@ module jv_mbuf
           pos_x_q <= pos_x_q + 1'b1;
         end
         if (at_slice_end) begin
-          slice_q <= slice_q + 1'b1;
           slice_row_q <= '0;
-          slice_left_q <= slice_mcus_q;
-        end else begin
-          slice_left_q <= slice_left_q - 1'b1;
-          if (at_row_end) begin
-            slice_row_q <= slice_row_q + 1'b1;
-          end
+        end else if (at_row_end) begin
+          slice_row_q <= slice_row_q + 1'b1;
         end
       end
     end
@@ -521,12 +497,10 @@ module jv_mbuf
     push_job.slot = push_kind == JOB_MCU ? write_slot_q : 1'b0;
     push_job.mcu_x = pos_x_q;
     push_job.mcu_y = pos_y_q;
-    push_job.slice = slice_q;
     push_job.first_in_slice = pos_x_q == '0 && slice_row_q == '0;
     push_job.last_in_row = at_row_end || push_kind == JOB_ABORT;
     push_job.last_in_slice = at_slice_end || push_kind == JOB_ABORT;
     push_job.last_in_frame = at_frame_end || push_kind == JOB_ABORT;
-    push_job.mcus_left = mcus_left;
     push_job.mv_x = link_mcu ? mv_x_q : '0;
     push_job.mv_y = link_mcu ? mv_y_q : '0;
   end
@@ -583,7 +557,7 @@ module jv_mbuf
   `JV_ASSERT_HS(rec_hs_a, rec_tvalid_i, rec_tready_o, {rec_tdata_i, rec_tlast_i})
   `JV_ASSERT_HS(job_hs_a, job_valid_o, job_ready_i, job_o)
   `JV_ASSERT_NEVER(push_full_a, push && !queue_ready)
-  `JV_ASSERT_NEVER(take_busy_a, take_slot && slot_busy_q[alloc_slot])
+  `JV_ASSERT_NEVER(issued_idle_a, |(slot_issued_q & ~slot_busy_q))
   `JV_ASSERT_NEVER(write_idle_a,
                    slot_wr_en && (!slot_busy_q[write_slot_q] || slot_issued_q[write_slot_q]))
   `JV_ASSERT_NEVER(free_idle_a, slot_free_i && !slot_issued_q[slot_free_id_i])

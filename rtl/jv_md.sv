@@ -32,7 +32,7 @@ module jv_md
     output logic         [LEN_LANES-1:0][ SYM_W-1:0] len_rd_symbol_o,
     input  logic         [LEN_LANES-1:0][CLEN_W-1:0] len_rd_len_i,
     input  logic                                     pk_mcu_done_i,
-    input  logic         [         31:0]             pk_data_bits_i,
+    input  logic         [ BUDGET_W-1:0]             pk_data_bits_i,
     output logic                                     cs_wr_en_o,
     output logic                                     cs_wr_slot_o,
     output logic         [    BLK_W-1:0]             cs_wr_block_o,
@@ -44,9 +44,9 @@ module jv_md
     output jv_mcu_info_t                             cs_commit_o,
     output logic                                     md_idle_o,
     output logic                                     slice_bits_valid_o,
-    output logic         [         31:0]             slice_bits_o,
+    output logic         [ RESULT_W-1:0]             slice_bits_o,
     output logic                                     fb_bound_valid_o,
-    output logic         [         31:0]             fb_bound_o,
+    output logic         [ RESULT_W-1:0]             fb_bound_o,
     output logic                                     ev_reject_o,
     output logic                                     ev_fallback_o
 );
@@ -264,7 +264,7 @@ module jv_md
   // checks
   `JV_ASSERT_HS(job_hs_a, job_valid_i, job_ready_o, job_i)
   `JV_ASSERT_NEVER(lane_overlap_a, lanes_active && count_rd_valid != '0)
-  `JV_ASSERT_NEVER(queue_full_a, take && !queue_ready)
+  `JV_ASSERT(owned_jobs_a, $countones(owned_q) == queue_count + result_valid + guard_busy)
   `JV_ASSERT(queue_owned_a, queue_count <= 2'($countones(owned_q)))
   `JV_ASSERT(rx_queued_a, rx_count <= queue_count)
   `JV_ASSERT_NEVER(commit_unowned_a, commit && !owned_q[cs_commit_o.slot])

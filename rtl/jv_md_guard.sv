@@ -32,12 +32,12 @@ module jv_md_guard
     input  logic         [MCU_BITS_W-1:0]                          res_coded_i,
     input  logic         [MCU_BITS_W-1:0]                          res_fallback_i,
     input  logic                                                   pk_mcu_done_i,
-    input  logic         [          31:0]                          pk_data_bits_i,
+    input  logic         [  BUDGET_W-1:0]                          pk_data_bits_i,
     output logic                                                   cs_commit_valid_o,
     input  logic                                                   cs_commit_ready_i,
     output jv_mcu_info_t                                           cs_commit_o,
     output logic                                                   slice_bits_valid_o,
-    output logic         [          31:0]                          slice_bits_o,
+    output logic         [  RESULT_W-1:0]                          slice_bits_o,
     output logic                                                   ev_reject_o,
     output logic                                                   ev_fallback_o,
     output logic                                                   busy_o
@@ -62,6 +62,9 @@ module jv_md_guard
   localparam int unsigned WIDE_W = 36;
   localparam int unsigned ROWS_W = MCU_W;
   localparam int unsigned COUNT_W = MCU_IDX_W;
+  localparam int unsigned REPORT_LAG = 2;
+  localparam int unsigned INDEX_W = $clog2(REPORT_LAG + 1);
+  localparam int unsigned FLIGHT_W = 3;
 
   typedef enum logic [3:0] {
     G_IDLE,
@@ -78,11 +81,13 @@ module jv_md_guard
 
   // blocks of each kind per mcu
   function automatic logic [2:0] luma_blocks(jv_chroma_e chroma);
+    logic [2:0] blocks;
     unique case (chroma)
-      CF_420:  return 3'd4;
-      CF_422:  return 3'd2;
-      default: return 3'd1;
+      CF_420:  blocks = 3'd4;
+      CF_422:  blocks = 3'd2;
+      default: blocks = 3'd1;
     endcase
+    return blocks;
   endfunction
 
   function automatic logic [2:0] chroma_blocks(jv_chroma_e chroma);
@@ -330,9 +335,9 @@ module jv_md_guard
   assign frame_ok_o = frame_ok_q;
 
   // packer reports, the last two are kept because MCU j - 1 may have been reported already
-  logic [2:0] in_flight_q;
-  logic [31:0] report_last_q;
-  logic [31:0] report_prev_q;
+  logic [FLIGHT_W-1:0] in_flight_q;
+  logic [BUDGET_W-1:0] report_last_q;
+  logic [BUDGET_W-1:0] report_prev_q;
   logic commit;
 
   assign commit = cs_commit_valid_o && cs_commit_ready_i;
@@ -373,8 +378,8 @@ module jv_md_guard
   logic [WIDE_W-1:0] fb_left_q;
   logic [WIDE_W-1:0] fb_rest_q;
   logic [MCU_BITS_W:0] prev_allow_q;
-  logic [1:0] index_q;
-  logic [31:0] slice_bits_q;
+  logic [INDEX_W-1:0] index_q;
+  logic [RESULT_W-1:0] slice_bits_q;
   logic [WIDE_W-1:0] used_q;
   logic [WIDE_W-1:0] coded_need_q;
   logic [WIDE_W-1:0] forced_sum_q;
@@ -396,8 +401,8 @@ module jv_md_guard
 
   assign take = state_q == G_IDLE && res_valid_i;
   assign res_ready_o = state_q == G_IDLE;
-  assign report_ready = index_q < 2'd2 || in_flight_q <= 3'd1;
-  assign committed = index_q < 2'd2 ? '0 :
+  assign report_ready = index_q < INDEX_W'(REPORT_LAG) || in_flight_q < FLIGHT_W'(REPORT_LAG);
+  assign committed = index_q < INDEX_W'(REPORT_LAG) ? '0 :
       WIDE_W'(in_flight_q == '0 ? report_prev_q : report_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -442,17 +447,17 @@ module jv_md_guard
           if (fill_q) begin
             kind_q <= MCU_FILL;
             prev_allow_q <= fallback_allow_q;
-            slice_bits_q <= slice_bits_q + 32'(fallback_bits_q);
+            slice_bits_q <= slice_bits_q + RESULT_W'(fallback_bits_q);
           end else if (!forced_q && fits_q) begin
             kind_q <= MCU_CODED;
             prev_allow_q <= coded_allow_q;
-            slice_bits_q <= slice_bits_q + 32'(coded_bits_q);
+            slice_bits_q <= slice_bits_q + RESULT_W'(coded_bits_q);
           end else begin
             kind_q <= MCU_FALLBACK;
             prev_allow_q <= fallback_allow_q;
-            slice_bits_q <= slice_bits_q + 32'(fallback_bits_q);
+            slice_bits_q <= slice_bits_q + RESULT_W'(fallback_bits_q);
           end
-          if (index_q != 2'd2) begin
+          if (index_q != INDEX_W'(REPORT_LAG)) begin
             index_q <= index_q + 1'b1;
           end
           state_q <= G_COMMIT;
@@ -468,14 +473,31 @@ module jv_md_guard
     end
   end
 
+  // job flags that steer the guard
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= 1'b0;
+      last_in_slice_q <= 1'b0;
+      forced_q <= 1'b0;
+      fits_q <= 1'b0;
+    end else begin
+      if (take) begin
+        fill_q <= res_job_i.kind == JOB_FILL;
+        last_in_slice_q <= res_job_i.last_in_slice;
+      end
+      if (state_q == G_TEST) begin
+        forced_q <= $signed(forced_sum_q) > budget_q;
+        fits_q   <= $signed(coded_sum_q) <= budget_q;
+      end
+    end
+  end
+
   // guard datapath, one wide add per stage
   always_ff @(posedge clk_i) begin
     if (take) begin
-      fill_q <= res_job_i.kind == JOB_FILL;
       mcu_y_q <= res_job_i.mcu_y;
       row_start_q <= res_job_i.mcu_x == '0;
       last_in_row_q <= res_job_i.last_in_row;
-      last_in_slice_q <= res_job_i.last_in_slice;
       last_in_frame_q <= res_job_i.last_in_frame;
       coded_bits_q <= res_coded_i;
       fallback_bits_q <= res_fallback_i;
@@ -504,10 +526,6 @@ module jv_md_guard
     if (state_q == G_SUM) begin
       forced_sum_q <= used_q + fb_left_q;
       coded_sum_q  <= used_q + coded_need_q;
-    end
-    if (state_q == G_TEST) begin
-      forced_q <= $signed(forced_sum_q) > budget_q;
-      fits_q   <= $signed(coded_sum_q) <= budget_q;
     end
     if (state_q == G_DECIDE) begin
       fb_left_q <= fb_rest_q;

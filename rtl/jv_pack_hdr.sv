@@ -153,6 +153,7 @@ module jv_pack_hdr
                                            logic [15:0] height, logic [15:0] width,
                                            logic [15:0] columns);
     logic [7:0] sampling;
+    logic [7:0] tail;
     case (chroma)
       CF_420:  sampling = 8'h22;
       CF_422:  sampling = 8'h21;
@@ -160,50 +161,51 @@ module jv_pack_hdr
     endcase
     if (chroma == CF_GRAY) begin
       case (index)
-        8'd0, 8'd13, 8'd19: return 8'hFF;
-        8'd1: return 8'hC0;
-        8'd3: return 8'h0B;
-        8'd4: return 8'h08;
-        8'd5: return height[15:8];
-        8'd6: return height[7:0];
-        8'd7: return width[15:8];
-        8'd8: return width[7:0];
-        8'd9, 8'd10, 8'd23, 8'd24: return 8'h01;
-        8'd11: return 8'h11;
-        8'd14: return 8'hDD;
-        8'd16: return 8'h04;
-        8'd17: return columns[15:8];
-        8'd18: return columns[7:0];
-        8'd20: return 8'hDA;
-        8'd22: return 8'h08;
-        8'd27: return 8'h3F;
-        default: return 8'h00;
+        8'd0, 8'd13, 8'd19: tail = 8'hFF;
+        8'd1: tail = 8'hC0;
+        8'd3: tail = 8'h0B;
+        8'd4: tail = 8'h08;
+        8'd5: tail = height[15:8];
+        8'd6: tail = height[7:0];
+        8'd7: tail = width[15:8];
+        8'd8: tail = width[7:0];
+        8'd9, 8'd10, 8'd23, 8'd24: tail = 8'h01;
+        8'd11: tail = 8'h11;
+        8'd14: tail = 8'hDD;
+        8'd16: tail = 8'h04;
+        8'd17: tail = columns[15:8];
+        8'd18: tail = columns[7:0];
+        8'd20: tail = 8'hDA;
+        8'd22: tail = 8'h08;
+        8'd27: tail = 8'h3F;
+        default: tail = 8'h00;
       endcase
     end else begin
       case (index)
-        8'd0, 8'd19, 8'd25: return 8'hFF;
-        8'd1: return 8'hC0;
-        8'd3: return 8'h11;
-        8'd4: return 8'h08;
-        8'd5: return height[15:8];
-        8'd6: return height[7:0];
-        8'd7: return width[15:8];
-        8'd8: return width[7:0];
-        8'd9, 8'd16, 8'd29, 8'd34: return 8'h03;
-        8'd10, 8'd15, 8'd18, 8'd30: return 8'h01;
-        8'd11: return sampling;
-        8'd13, 8'd32: return 8'h02;
-        8'd14, 8'd17, 8'd33, 8'd35: return 8'h11;
-        8'd20: return 8'hDD;
-        8'd22: return 8'h04;
-        8'd23: return columns[15:8];
-        8'd24: return columns[7:0];
-        8'd26: return 8'hDA;
-        8'd28: return 8'h0C;
-        8'd37: return 8'h3F;
-        default: return 8'h00;
+        8'd0, 8'd19, 8'd25: tail = 8'hFF;
+        8'd1: tail = 8'hC0;
+        8'd3: tail = 8'h11;
+        8'd4: tail = 8'h08;
+        8'd5: tail = height[15:8];
+        8'd6: tail = height[7:0];
+        8'd7: tail = width[15:8];
+        8'd8: tail = width[7:0];
+        8'd9, 8'd16, 8'd29, 8'd34: tail = 8'h03;
+        8'd10, 8'd15, 8'd18, 8'd30: tail = 8'h01;
+        8'd11: tail = sampling;
+        8'd13, 8'd32: tail = 8'h02;
+        8'd14, 8'd17, 8'd33, 8'd35: tail = 8'h11;
+        8'd20: tail = 8'hDD;
+        8'd22: tail = 8'h04;
+        8'd23: tail = columns[15:8];
+        8'd24: tail = columns[7:0];
+        8'd26: tail = 8'hDA;
+        8'd28: tail = 8'h0C;
+        8'd37: tail = 8'h3F;
+        default: tail = 8'h00;
       endcase
     end
+    return tail;
   endfunction
 
   // DHT length from the table sizes of the frame's set

@@ -3,6 +3,7 @@ package jv_pkg;
   // bus widths
   localparam int unsigned APB_AW = 12;
   localparam int unsigned APB_DW = 32;
+  localparam int unsigned APB_PROT_W = 3;
   localparam int unsigned REC_DW = 128;
   localparam int unsigned BS_DW = 64;
   localparam int unsigned BS_KW = BS_DW / 8;
@@ -10,8 +11,19 @@ package jv_pkg;
   localparam int unsigned AXI_AW = 40;
   localparam int unsigned AXI_DW = 128;
   localparam int unsigned AXI_IDW = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned AXI_RESP_W = 2;
   localparam int unsigned LOSS_FW = 16;
   localparam int unsigned LOSS_SW = 9;
+
+  // axi4 attribute values
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_BEAT = AXI_SIZE_W'($clog2(AXI_DW / 8));
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
 
   // frame geometry
   localparam int unsigned MAX_WIDTH = 4096;
@@ -33,7 +45,10 @@ package jv_pkg;
   localparam int unsigned DCT_R_W = 20;
   localparam int unsigned DCT_F_W = 20;
   localparam int unsigned DCT_F_FRAC = 8;
+  localparam int unsigned UV_W = 3;
+  localparam int unsigned COEF_IDX_W = 2 * UV_W;
   localparam int unsigned Q_W = 8;
+  localparam int unsigned QT_IDX_W = 8;
   localparam int unsigned RCP_W = 21;
   localparam int unsigned RCP_SHIFT = 20;
   localparam int unsigned QUANT_SHIFT = RCP_SHIFT + DCT_F_FRAC;
@@ -47,16 +62,40 @@ package jv_pkg;
   localparam int unsigned EXTRA_W = 16;
   localparam int unsigned LEN_LANES = 4;
   localparam int unsigned LEN_LAT = 2;
+  localparam int unsigned DHT_TABLES = 4;
+  localparam int unsigned DHT_TBL_W = 2;
+  localparam int unsigned DHT_IDX_W = 8;
+  localparam int unsigned DHT_BYTE_W = 8;
   localparam int unsigned HIST_DEPTH = 256;
   localparam int unsigned HIST_CNT_W = 24;
   localparam int unsigned DC_SYMS = 12;
   localparam int unsigned AC_SYMS = 162;
   localparam int unsigned SIDE_SYMS = 64;
 
+  // code table and DHT store layouts, tables in jv_table_e order
+  localparam int unsigned CODE_ENTRIES = 2 * DC_SYMS + 2 * AC_SYMS + SIDE_SYMS;
+  localparam int unsigned CODE_INDEX_W = $clog2(CODE_ENTRIES);
+  localparam int unsigned CODE_BASE_DC_LUMA = 0;
+  localparam int unsigned CODE_BASE_AC_LUMA = DC_SYMS;
+  localparam int unsigned CODE_BASE_DC_CHROMA = DC_SYMS + AC_SYMS;
+  localparam int unsigned CODE_BASE_AC_CHROMA = 2 * DC_SYMS + AC_SYMS;
+  localparam int unsigned CODE_BASE_SIDE = 2 * DC_SYMS + 2 * AC_SYMS;
+  localparam int unsigned DHT_BITS = CODE_W;
+  localparam int unsigned DHT_DC_BYTES = DHT_BITS + DC_SYMS;
+  localparam int unsigned DHT_AC_BYTES = DHT_BITS + AC_SYMS;
+  localparam int unsigned DHT_ENTRIES = 2 * DHT_DC_BYTES + 2 * DHT_AC_BYTES;
+  localparam int unsigned DHT_ADDR_W = $clog2(DHT_ENTRIES);
+  localparam int unsigned DHT_BASE_DC_LUMA = 0;
+  localparam int unsigned DHT_BASE_AC_LUMA = DHT_DC_BYTES;
+  localparam int unsigned DHT_BASE_DC_CHROMA = DHT_DC_BYTES + DHT_AC_BYTES;
+  localparam int unsigned DHT_BASE_AC_CHROMA = 2 * DHT_DC_BYTES + DHT_AC_BYTES;
+
   // budgets and counters
   localparam int unsigned BUDGET_W = 32;
   localparam int unsigned CNT_W = 32;
+  localparam int unsigned RESULT_W = 32;
   localparam int unsigned SWEEP_LEN = 256;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN);
 
   // record header fields
   localparam int unsigned HDR_SOF_BIT = 0;
@@ -84,6 +123,13 @@ package jv_pkg;
   localparam logic [APB_AW-1:0] REG_BUILD_CYCLES = 12'h08C;
   localparam logic [APB_AW-1:0] REG_FB_BOUND = 12'h090;
   localparam logic [31:0] ID_VALUE = 32'h4A56_0100;
+
+  // register fields
+  localparam int unsigned SIZE_HEIGHT_LSB = 16;
+  localparam int unsigned LAMBDA_W = 16;
+  localparam int unsigned REFRESH_W = 8;
+  localparam int unsigned RANGE_W = 8;
+  localparam int unsigned VRANGE_VERTICAL_LSB = 16;
 
   typedef enum logic [0:0] {
     MODE_JPEG = 1'b0,
@@ -135,10 +181,10 @@ package jv_pkg;
     logic [MCU_W-1:0]       mcu_rows;
     logic [MCU_W-1:0]       rows_per_slice;
     logic [BUDGET_W-1:0]    budget;
-    logic [15:0]            lambda;
-    logic [7:0]             refresh_w;
-    logic [7:0]             hrange;
-    logic [7:0]             vrange;
+    logic [LAMBDA_W-1:0]    lambda;
+    logic [REFRESH_W-1:0]   refresh_w;
+    logic [RANGE_W-1:0]     hrange;
+    logic [RANGE_W-1:0]     vrange;
     logic [FRAME_NUM_W-1:0] frame_num;
     logic                   valid;
   } jv_desc_t;
@@ -160,18 +206,16 @@ package jv_pkg;
   } jv_job_kind_e;
 
   typedef struct packed {
-    jv_job_kind_e         kind;
-    logic                 slot;
-    logic [MCU_W-1:0]     mcu_x;
-    logic [MCU_W-1:0]     mcu_y;
-    logic [SLICE_W-1:0]   slice;
-    logic                 first_in_slice;
-    logic                 last_in_row;
-    logic                 last_in_slice;
-    logic                 last_in_frame;
-    logic [MCU_IDX_W-1:0] mcus_left;
-    logic signed [15:0]   mv_x;
-    logic signed [15:0]   mv_y;
+    jv_job_kind_e       kind;
+    logic               slot;
+    logic [MCU_W-1:0]   mcu_x;
+    logic [MCU_W-1:0]   mcu_y;
+    logic               first_in_slice;
+    logic               last_in_row;
+    logic               last_in_slice;
+    logic               last_in_frame;
+    logic signed [15:0] mv_x;
+    logic signed [15:0] mv_y;
   } jv_job_t;
 
   // coded MCU handed from jv_md to jv_sym
@@ -240,30 +284,36 @@ package jv_pkg;
   } jv_set_e;
 
   function automatic logic [BLK_W-1:0] blocks_per_mcu(jv_chroma_e cf);
+    logic [BLK_W-1:0] blocks;
     unique case (cf)
-      CF_GRAY: return 3'd1;
-      CF_420:  return 3'd6;
-      CF_422:  return 3'd4;
-      default: return 3'd3;
+      CF_GRAY: blocks = 3'd1;
+      CF_420:  blocks = 3'd6;
+      CF_422:  blocks = 3'd4;
+      default: blocks = 3'd3;
     endcase
+    return blocks;
   endfunction
 
   function automatic logic [BEAT_W-1:0] beats_per_mcu(jv_chroma_e cf);
+    logic [BEAT_W-1:0] beats;
     unique case (cf)
-      CF_GRAY: return 5'd4;
-      CF_420:  return 5'd24;
-      CF_422:  return 5'd16;
-      default: return 5'd12;
+      CF_GRAY: beats = 5'd4;
+      CF_420:  beats = 5'd24;
+      CF_422:  beats = 5'd16;
+      default: beats = 5'd12;
     endcase
+    return beats;
   endfunction
 
   function automatic logic block_is_chroma(jv_chroma_e cf, logic [BLK_W-1:0] blk);
+    logic chroma;
     unique case (cf)
-      CF_GRAY: return 1'b0;
-      CF_420:  return blk >= 3'd4;
-      CF_422:  return blk >= 3'd2;
-      default: return blk >= 3'd1;
+      CF_GRAY: chroma = 1'b0;
+      CF_420:  chroma = blk >= 3'd4;
+      CF_422:  chroma = blk >= 3'd2;
+      default: chroma = blk >= 3'd1;
     endcase
+    return chroma;
   endfunction
 
 endpackage

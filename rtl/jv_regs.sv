@@ -3,66 +3,63 @@
 module jv_regs
   import jv_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                apb_psel_i,
-    input  logic                                apb_penable_i,
-    input  logic                                apb_pwrite_i,
-    input  logic      [  APB_AW-1:0]            apb_paddr_i,
-    input  logic      [  APB_DW-1:0]            apb_pwdata_i,
-    input  logic      [APB_DW/8-1:0]            apb_pstrb_i,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  apb_psel_i,
+    input  logic                                  apb_penable_i,
+    input  logic                                  apb_pwrite_i,
+    input  logic      [    APB_AW-1:0]            apb_paddr_i,
+    input  logic      [    APB_DW-1:0]            apb_pwdata_i,
+    input  logic      [  APB_DW/8-1:0]            apb_pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // protection attributes carry no meaning for these registers
-    input  logic      [         2:0]            apb_pprot_i,
+    input  logic      [APB_PROT_W-1:0]            apb_pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [  APB_DW-1:0]            apb_prdata_o,
-    output logic                                apb_pready_o,
-    output logic                                apb_pslverr_o,
-    input  logic                                loss_valid_i,
-    output logic                                loss_ready_o,
-    input  logic      [ LOSS_FW-1:0]            loss_frame_i,
-    input  logic      [ LOSS_SW-1:0]            loss_slice_i,
-    input  logic                                loss_header_i,
-    input  logic                                axi_bvalid_i,
-    output logic                                axi_bready_o,
-    input  logic      [         1:0]            axi_bresp_i,
-    output logic                                irq_o,
-    output logic                                init_done_o,
-    output logic                                sweep_valid_o,
-    output logic      [         7:0]            sweep_index_o,
-    input  logic                                frame_start_i,
-    input  logic                                frame_open_i,
-    output logic                                frame_begin_o,
-    output jv_desc_t                            desc_o,
-    input  logic                                rcp_rd_en_i,
-    input  logic                                rcp_rd_table_i,
-    input  logic      [         2:0]            rcp_rd_col_i,
-    output logic      [         7:0][RCP_W-1:0] rcp_rd_data_o,
-    input  logic                                qt_rd_en_i,
-    input  logic                                qt_rd_table_i,
-    input  logic      [         5:0]            qt_rd_index_i,
-    output logic      [         7:0]            qt_rd_data_o,
-    input  jv_event_t                           event_i,
-    input  logic                                slice_bits_valid_i,
-    input  logic      [        31:0]            slice_bits_i,
-    input  logic                                slice_bytes_valid_i,
-    input  logic      [        31:0]            slice_bytes_i,
-    input  logic                                build_cycles_valid_i,
-    input  logic      [        31:0]            build_cycles_i,
-    input  logic                                fb_bound_valid_i,
-    input  logic      [        31:0]            fb_bound_i,
-    input  logic                                build_busy_i,
-    input  logic                                set_pending_i,
-    input  jv_set_e                             cur_set_i
+    output logic      [    APB_DW-1:0]            apb_prdata_o,
+    output logic                                  apb_pready_o,
+    output logic                                  apb_pslverr_o,
+    input  logic                                  loss_valid_i,
+    output logic                                  loss_ready_o,
+    input  logic      [   LOSS_FW-1:0]            loss_frame_i,
+    input  logic      [   LOSS_SW-1:0]            loss_slice_i,
+    input  logic                                  loss_header_i,
+    input  logic                                  axi_bvalid_i,
+    output logic                                  axi_bready_o,
+    input  logic      [AXI_RESP_W-1:0]            axi_bresp_i,
+    output logic                                  irq_o,
+    output logic                                  init_done_o,
+    output logic                                  sweep_valid_o,
+    output logic      [   SWEEP_W-1:0]            sweep_index_o,
+    input  logic                                  frame_start_i,
+    input  logic                                  frame_open_i,
+    output logic                                  frame_begin_o,
+    output jv_desc_t                              desc_o,
+    input  logic                                  rcp_rd_en_i,
+    input  logic                                  rcp_rd_table_i,
+    input  logic      [      UV_W-1:0]            rcp_rd_col_i,
+    output logic      [           7:0][RCP_W-1:0] rcp_rd_data_o,
+    input  logic                                  qt_rd_en_i,
+    input  logic                                  qt_rd_table_i,
+    input  logic      [COEF_IDX_W-1:0]            qt_rd_index_i,
+    output logic      [       Q_W-1:0]            qt_rd_data_o,
+    input  jv_event_t                             event_i,
+    input  logic                                  slice_bits_valid_i,
+    input  logic      [  RESULT_W-1:0]            slice_bits_i,
+    input  logic                                  slice_bytes_valid_i,
+    input  logic      [  RESULT_W-1:0]            slice_bytes_i,
+    input  logic                                  build_cycles_valid_i,
+    input  logic      [  RESULT_W-1:0]            build_cycles_i,
+    input  logic                                  fb_bound_valid_i,
+    input  logic      [  RESULT_W-1:0]            fb_bound_i,
+    input  logic                                  build_busy_i,
+    input  logic                                  set_pending_i,
+    input  jv_set_e                               cur_set_i
 );
 
-  localparam int unsigned QT_IDX_W = 8;
-  localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN);
   localparam int unsigned WORD_W = 4;
   localparam logic [5:0] REGION_CNT = 6'h01;
   localparam logic [1:0] REGION_QT = 2'b01;
   localparam logic [RCP_W-1:0] RCP_ONE = RCP_W'(1) << RCP_SHIFT;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef struct packed {
     logic       qbank;
@@ -143,19 +140,19 @@ module jv_regs
   logic [DIM_W-1:0] height_q;
   logic [MCU_W-1:0] slice_rows_q;
   logic [BUDGET_W-1:0] budget_q;
-  logic [15:0] lambda_q;
-  logic [7:0] refresh_q;
-  logic [7:0] hrange_q;
-  logic [7:0] vrange_q;
+  logic [LAMBDA_W-1:0] lambda_q;
+  logic [REFRESH_W-1:0] refresh_q;
+  logic [RANGE_W-1:0] hrange_q;
+  logic [RANGE_W-1:0] vrange_q;
   jv_event_t event_q;
   jv_event_t irq_en_q;
   jv_desc_t desc_q;
   logic [CNT_W-1:0] count_q[NUM_EVENTS];
-  logic [31:0] slice_bits_q;
-  logic [31:0] slice_bytes_q;
-  logic [31:0] slice_bytes_max_q;
-  logic [31:0] build_cycles_q;
-  logic [31:0] fb_bound_q;
+  logic [RESULT_W-1:0] slice_bits_q;
+  logic [RESULT_W-1:0] slice_bytes_q;
+  logic [RESULT_W-1:0] slice_bytes_max_q;
+  logic [RESULT_W-1:0] build_cycles_q;
+  logic [RESULT_W-1:0] fb_bound_q;
 
   // read multiplexer, INIT_DONE as it stands in the completing cycle
   always_comb begin
@@ -164,12 +161,18 @@ module jv_regs
     unique case (apb_paddr_i)
       REG_ID: read_data = ID_VALUE;
       REG_CTRL: read_data = APB_DW'(ctrl_q);
-      REG_SIZE: read_data = {3'b000, height_q, 3'b000, width_q};
+      REG_SIZE: begin
+        read_data[DIM_W-1:0] = width_q;
+        read_data[SIZE_HEIGHT_LSB+:DIM_W] = height_q;
+      end
       REG_SLICE: read_data = APB_DW'(slice_rows_q);
       REG_BUDGET: read_data = budget_q;
       REG_LAMBDA: read_data = APB_DW'(lambda_q);
       REG_REFRESH: read_data = APB_DW'(refresh_q);
-      REG_VRANGE: read_data = {8'h00, vrange_q, 8'h00, hrange_q};
+      REG_VRANGE: begin
+        read_data[RANGE_W-1:0] = hrange_q;
+        read_data[VRANGE_VERTICAL_LSB+:RANGE_W] = vrange_q;
+      end
       REG_STATUS:
       read_data = APB_DW'({cur_set_i, set_pending_i, build_busy_i, frame_open_i, init_ready});
       REG_EVENT: read_data = APB_DW'(event_q);
@@ -336,15 +339,15 @@ module jv_regs
         REG_CTRL: ctrl_q <= ctrl_t'(apb_pwdata_i[$bits(ctrl_t)-1:0]);
         REG_SIZE: begin
           width_q  <= apb_pwdata_i[DIM_W-1:0];
-          height_q <= apb_pwdata_i[16+:DIM_W];
+          height_q <= apb_pwdata_i[SIZE_HEIGHT_LSB+:DIM_W];
         end
         REG_SLICE: slice_rows_q <= apb_pwdata_i[MCU_W-1:0];
         REG_BUDGET: budget_q <= apb_pwdata_i;
-        REG_LAMBDA: lambda_q <= apb_pwdata_i[15:0];
-        REG_REFRESH: refresh_q <= apb_pwdata_i[7:0];
+        REG_LAMBDA: lambda_q <= apb_pwdata_i[LAMBDA_W-1:0];
+        REG_REFRESH: refresh_q <= apb_pwdata_i[REFRESH_W-1:0];
         REG_VRANGE: begin
-          hrange_q <= apb_pwdata_i[7:0];
-          vrange_q <= apb_pwdata_i[23:16];
+          hrange_q <= apb_pwdata_i[RANGE_W-1:0];
+          vrange_q <= apb_pwdata_i[VRANGE_VERTICAL_LSB+:RANGE_W];
         end
         REG_IRQ_EN: irq_en_q <= apb_pwdata_i[NUM_EVENTS-1:0];
         default: ;
@@ -360,7 +363,7 @@ module jv_regs
   assign loss_ready_o = init_done_o;
   assign axi_bready_o = init_done_o;
   assign loss_fire = loss_valid_i && loss_ready_o;
-  assign axi_error = axi_bvalid_i && axi_bready_o && axi_bresp_i != RESP_OKAY;
+  assign axi_error = axi_bvalid_i && axi_bready_o && axi_bresp_i != AXI_RESP_OKAY;
 
   always_comb begin
     events = event_i;

@@ -2,27 +2,25 @@
 
 module jv_regs_qt
   import jv_pkg::*;
-#(
-    localparam int unsigned QT_IDX_W = 8
-) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           wr_en_i,
-    input  logic [QT_IDX_W-1:0]            wr_index_i,
-    input  logic [     Q_W-1:0]            wr_q_i,
-    input  logic [   RCP_W-1:0]            wr_rcp_i,
-    input  logic                           apb_rd_en_i,
-    input  logic [QT_IDX_W-1:0]            apb_rd_index_i,
-    output logic [     Q_W-1:0]            apb_rd_data_o,
-    input  logic                           bank_i,
-    input  logic                           qt_rd_en_i,
-    input  logic                           qt_rd_table_i,
-    input  logic [         5:0]            qt_rd_index_i,
-    output logic [     Q_W-1:0]            qt_rd_data_o,
-    input  logic                           rcp_rd_en_i,
-    input  logic                           rcp_rd_table_i,
-    input  logic [         2:0]            rcp_rd_col_i,
-    output logic [         7:0][RCP_W-1:0] rcp_rd_data_o
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             wr_en_i,
+    input  logic [  QT_IDX_W-1:0]            wr_index_i,
+    input  logic [       Q_W-1:0]            wr_q_i,
+    input  logic [     RCP_W-1:0]            wr_rcp_i,
+    input  logic                             apb_rd_en_i,
+    input  logic [  QT_IDX_W-1:0]            apb_rd_index_i,
+    output logic [       Q_W-1:0]            apb_rd_data_o,
+    input  logic                             bank_i,
+    input  logic                             qt_rd_en_i,
+    input  logic                             qt_rd_table_i,
+    input  logic [COEF_IDX_W-1:0]            qt_rd_index_i,
+    output logic [       Q_W-1:0]            qt_rd_data_o,
+    input  logic                             rcp_rd_en_i,
+    input  logic                             rcp_rd_table_i,
+    input  logic [      UV_W-1:0]            rcp_rd_col_i,
+    output logic [           7:0][RCP_W-1:0] rcp_rd_data_o
 );
 
   localparam int unsigned QT_DEPTH = 2 ** QT_IDX_W;
@@ -30,12 +28,12 @@ module jv_regs_qt
   localparam int unsigned COL_AW = $clog2(COL_DEPTH);
 
   // index fields, k = 8v + u
-  logic [2:0] wr_row;
+  logic [  UV_W-1:0] wr_row;
   logic [COL_AW-1:0] wr_column;
   logic [COL_AW-1:0] rcp_rd_column;
 
-  assign wr_row = wr_index_i[5:3];
-  assign wr_column = {wr_index_i[QT_IDX_W-1:6], wr_index_i[2:0]};
+  assign wr_row = wr_index_i[COEF_IDX_W-1:UV_W];
+  assign wr_column = {wr_index_i[QT_IDX_W-1:COEF_IDX_W], wr_index_i[UV_W-1:0]};
   assign rcp_rd_column = {bank_i, rcp_rd_table_i, rcp_rd_col_i};
 
   // entries, one copy per read port
@@ -72,7 +70,7 @@ module jv_regs_qt
         .WIDTH(RCP_W)
     ) u_rcp (
         .clk_i    (clk_i),
-        .wr_en_i  (wr_en_i && wr_row == 3'(v)),
+        .wr_en_i  (wr_en_i && wr_row == UV_W'(v)),
         .wr_addr_i(wr_column),
         .wr_data_i(wr_rcp_i),
         .rd_en_i  (rcp_rd_en_i),

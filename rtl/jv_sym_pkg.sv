@@ -143,10 +143,13 @@ package jv_sym_pkg;
 
   // component of a block in coding order
   function automatic jv_comp_e block_comp(jv_chroma_e chroma, logic [BLK_W-1:0] block);
+    jv_comp_e component;
     if (!block_is_chroma(chroma, block)) begin
-      return COMP_Y;
+      component = COMP_Y;
+    end else begin
+      component = block == blocks_per_mcu(chroma) - 1'b1 ? COMP_CR : COMP_CB;
     end
-    return block == blocks_per_mcu(chroma) - 1'b1 ? COMP_CR : COMP_CB;
+    return component;
   endfunction
 
 endpackage

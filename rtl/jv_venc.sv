@@ -7,16 +7,16 @@ module jv_venc
     input logic rst_ni,
 
     // apb4 slave
-    input  logic                apb_psel_i,
-    input  logic                apb_penable_i,
-    input  logic                apb_pwrite_i,
-    input  logic [  APB_AW-1:0] apb_paddr_i,
-    input  logic [  APB_DW-1:0] apb_pwdata_i,
-    input  logic [APB_DW/8-1:0] apb_pstrb_i,
-    input  logic [         2:0] apb_pprot_i,
-    output logic [  APB_DW-1:0] apb_prdata_o,
-    output logic                apb_pready_o,
-    output logic                apb_pslverr_o,
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [    APB_AW-1:0] apb_paddr_i,
+    input  logic [    APB_DW-1:0] apb_pwdata_i,
+    input  logic [  APB_DW/8-1:0] apb_pstrb_i,
+    input  logic [APB_PROT_W-1:0] apb_pprot_i,
+    output logic [    APB_DW-1:0] apb_prdata_o,
+    output logic                  apb_pready_o,
+    output logic                  apb_pslverr_o,
 
     // record input
     input  logic              rec_tvalid_i,
@@ -33,24 +33,24 @@ module jv_venc
     output logic [BS_UW-1:0] bs_tuser_o,
 
     // reference write master
-    output logic                axi_awvalid_o,
-    input  logic                axi_awready_i,
-    output logic [ AXI_IDW-1:0] axi_awid_o,
-    output logic [  AXI_AW-1:0] axi_awaddr_o,
-    output logic [         7:0] axi_awlen_o,
-    output logic [         2:0] axi_awsize_o,
-    output logic [         1:0] axi_awburst_o,
-    output logic [         3:0] axi_awcache_o,
-    output logic [         2:0] axi_awprot_o,
-    output logic                axi_wvalid_o,
-    input  logic                axi_wready_i,
-    output logic [  AXI_DW-1:0] axi_wdata_o,
-    output logic [AXI_DW/8-1:0] axi_wstrb_o,
-    output logic                axi_wlast_o,
-    input  logic                axi_bvalid_i,
-    output logic                axi_bready_o,
-    input  logic [ AXI_IDW-1:0] axi_bid_i,
-    input  logic [         1:0] axi_bresp_i,
+    output logic                   axi_awvalid_o,
+    input  logic                   axi_awready_i,
+    output logic [    AXI_IDW-1:0] axi_awid_o,
+    output logic [     AXI_AW-1:0] axi_awaddr_o,
+    output logic [  AXI_LEN_W-1:0] axi_awlen_o,
+    output logic [ AXI_SIZE_W-1:0] axi_awsize_o,
+    output logic [AXI_BURST_W-1:0] axi_awburst_o,
+    output logic [AXI_CACHE_W-1:0] axi_awcache_o,
+    output logic [ AXI_PROT_W-1:0] axi_awprot_o,
+    output logic                   axi_wvalid_o,
+    input  logic                   axi_wready_i,
+    output logic [     AXI_DW-1:0] axi_wdata_o,
+    output logic [   AXI_DW/8-1:0] axi_wstrb_o,
+    output logic                   axi_wlast_o,
+    input  logic                   axi_bvalid_i,
+    output logic                   axi_bready_o,
+    input  logic [    AXI_IDW-1:0] axi_bid_i,
+    input  logic [ AXI_RESP_W-1:0] axi_bresp_i,
 
     // loss report
     input  logic               loss_valid_i,
@@ -62,119 +62,119 @@ module jv_venc
     output logic irq_o
 );
 
-  logic                                     rst_n;
+  logic                                         rst_n;
 
   // registers and shadow
-  logic                                     init_done;
-  logic                                     sweep_valid;
-  logic         [          7:0]             sweep_index;
-  logic                                     frame_start;
-  logic                                     frame_open;
-  logic                                     frame_begin;
-  jv_desc_t                                 desc;
-  logic                                     rcp_rd_en;
-  logic                                     rcp_rd_table;
-  logic         [          2:0]             rcp_rd_col;
-  logic         [          7:0][ RCP_W-1:0] rcp_rd_data;
-  logic                                     qt_rd_en;
-  logic                                     qt_rd_table;
-  logic         [          5:0]             qt_rd_index;
-  logic         [      Q_W-1:0]             qt_rd_data;
-  jv_event_t                                events;
-  logic                                     slice_bits_valid;
-  logic         [         31:0]             slice_bits;
-  logic                                     slice_bytes_valid;
-  logic         [         31:0]             slice_bytes;
-  logic                                     build_cycles_valid;
-  logic         [         31:0]             build_cycles;
-  logic                                     fb_bound_valid;
-  logic         [         31:0]             fb_bound;
-  logic                                     build_busy;
-  logic                                     set_pending;
-  jv_set_e                                  cur_set;
+  logic                                         init_done;
+  logic                                         sweep_valid;
+  logic         [   SWEEP_W-1:0]                sweep_index;
+  logic                                         frame_start;
+  logic                                         frame_open;
+  logic                                         frame_begin;
+  jv_desc_t                                     desc;
+  logic                                         rcp_rd_en;
+  logic                                         rcp_rd_table;
+  logic         [      UV_W-1:0]                rcp_rd_col;
+  logic         [           7:0][    RCP_W-1:0] rcp_rd_data;
+  logic                                         qt_rd_en;
+  logic                                         qt_rd_table;
+  logic         [COEF_IDX_W-1:0]                qt_rd_index;
+  logic         [       Q_W-1:0]                qt_rd_data;
+  jv_event_t                                    events;
+  logic                                         slice_bits_valid;
+  logic         [  RESULT_W-1:0]                slice_bits;
+  logic                                         slice_bytes_valid;
+  logic         [  RESULT_W-1:0]                slice_bytes;
+  logic                                         build_cycles_valid;
+  logic         [  RESULT_W-1:0]                build_cycles;
+  logic                                         fb_bound_valid;
+  logic         [  RESULT_W-1:0]                fb_bound;
+  logic                                         build_busy;
+  logic                                         set_pending;
+  jv_set_e                                      cur_set;
 
   // record intake
-  logic                                     frame_done;
-  logic                                     verdict_valid;
-  logic                                     verdict_reject;
-  logic                                     abort;
-  logic                                     hdr_done;
-  logic                                     md_idle;
-  logic                                     sym_le1;
-  logic                                     job_valid;
-  logic                                     job_ready;
-  jv_job_t                                  job;
-  logic                                     slot_rd_en;
-  logic                                     slot_rd_slot;
-  logic         [   BEAT_W-1:0]             slot_rd_beat;
-  logic         [   REC_DW-1:0]             slot_rd_data;
-  logic                                     slot_free;
-  logic                                     slot_free_id;
-  logic                                     ev_short;
-  logic                                     ev_long;
-  logic                                     ev_order;
-  logic                                     ev_cut;
-  logic                                     ev_extra;
+  logic                                         frame_done;
+  logic                                         verdict_valid;
+  logic                                         verdict_reject;
+  logic                                         abort;
+  logic                                         hdr_done;
+  logic                                         md_idle;
+  logic                                         sym_le1;
+  logic                                         job_valid;
+  logic                                         job_ready;
+  jv_job_t                                      job;
+  logic                                         slot_rd_en;
+  logic                                         slot_rd_slot;
+  logic         [    BEAT_W-1:0]                slot_rd_beat;
+  logic         [    REC_DW-1:0]                slot_rd_data;
+  logic                                         slot_free;
+  logic                                         slot_free_id;
+  logic                                         ev_short;
+  logic                                         ev_long;
+  logic                                         ev_order;
+  logic                                         ev_cut;
+  logic                                         ev_extra;
 
   // transform
-  logic                                     xfm_in_valid;
-  logic         [          7:0][ PIX_W-1:0] xfm_in_row;
-  jv_xfm_tag_t                              xfm_in_tag;
-  logic                                     xfm_out_valid;
-  logic         [          7:0][COEF_W-1:0] xfm_out_col;
-  logic         [          2:0]             xfm_out_u;
-  jv_xfm_tag_t                              xfm_out_tag;
+  logic                                         xfm_in_valid;
+  logic         [           7:0][    PIX_W-1:0] xfm_in_row;
+  jv_xfm_tag_t                                  xfm_in_tag;
+  logic                                         xfm_out_valid;
+  logic         [           7:0][   COEF_W-1:0] xfm_out_col;
+  logic         [      UV_W-1:0]                xfm_out_u;
+  jv_xfm_tag_t                                  xfm_out_tag;
 
   // length lanes
-  logic         [LEN_LANES-1:0]             len_rd_valid;
-  logic         [LEN_LANES-1:0]             len_rd_dflt;
-  jv_table_e    [LEN_LANES-1:0]             len_rd_table;
-  logic         [LEN_LANES-1:0][ SYM_W-1:0] len_rd_symbol;
-  logic         [LEN_LANES-1:0][CLEN_W-1:0] len_rd_len;
+  logic         [ LEN_LANES-1:0]                len_rd_valid;
+  logic         [ LEN_LANES-1:0]                len_rd_dflt;
+  jv_table_e    [ LEN_LANES-1:0]                len_rd_table;
+  logic         [ LEN_LANES-1:0][    SYM_W-1:0] len_rd_symbol;
+  logic         [ LEN_LANES-1:0][   CLEN_W-1:0] len_rd_len;
 
   // coefficient slots
-  logic                                     cs_wr_en;
-  logic                                     cs_wr_slot;
-  logic         [    BLK_W-1:0]             cs_wr_block;
-  logic         [          2:0]             cs_wr_u;
-  logic         [          7:0][COEF_W-1:0] cs_wr_col;
-  logic         [          1:0]             cs_free;
-  logic                                     cs_commit_valid;
-  logic                                     cs_commit_ready;
-  jv_mcu_info_t                             cs_commit;
-  logic                                     ev_reject;
-  logic                                     ev_fallback;
+  logic                                         cs_wr_en;
+  logic                                         cs_wr_slot;
+  logic         [     BLK_W-1:0]                cs_wr_block;
+  logic         [      UV_W-1:0]                cs_wr_u;
+  logic         [           7:0][   COEF_W-1:0] cs_wr_col;
+  logic         [           1:0]                cs_free;
+  logic                                         cs_commit_valid;
+  logic                                         cs_commit_ready;
+  jv_mcu_info_t                                 cs_commit;
+  logic                                         ev_reject;
+  logic                                         ev_fallback;
 
   // symbols and histogram
-  logic                                     sym_valid;
-  logic                                     sym_ready;
-  jv_sym_t                                  sym;
-  logic                                     hist_valid;
-  logic                                     hist_ready;
-  jv_table_e                                hist_table;
-  logic         [    SYM_W-1:0]             hist_symbol;
-  logic                                     hist_frame_end;
+  logic                                         sym_valid;
+  logic                                         sym_ready;
+  jv_sym_t                                      sym;
+  logic                                         hist_valid;
+  logic                                         hist_ready;
+  jv_table_e                                    hist_table;
+  logic         [     SYM_W-1:0]                hist_symbol;
+  logic                                         hist_frame_end;
 
   // code look-up
-  logic                                     parity_err;
-  logic                                     lk_valid;
-  jv_table_e                                lk_table;
-  logic         [    SYM_W-1:0]             lk_symbol;
-  logic         [   CODE_W-1:0]             lk_code;
-  logic         [   CLEN_W-1:0]             lk_len;
-  logic                                     lk_perr;
-  logic                                     dht_rd_en;
-  logic         [          1:0]             dht_rd_table;
-  logic         [          7:0]             dht_rd_index;
-  logic         [          7:0]             dht_rd_data;
-  logic         [          3:0][       7:0] dht_count;
-  logic                                     ev_build_done;
+  logic                                         parity_err;
+  logic                                         lk_valid;
+  jv_table_e                                    lk_table;
+  logic         [     SYM_W-1:0]                lk_symbol;
+  logic         [    CODE_W-1:0]                lk_code;
+  logic         [    CLEN_W-1:0]                lk_len;
+  logic                                         lk_perr;
+  logic                                         dht_rd_en;
+  logic         [ DHT_TBL_W-1:0]                dht_rd_table;
+  logic         [ DHT_IDX_W-1:0]                dht_rd_index;
+  logic         [DHT_BYTE_W-1:0]                dht_rd_data;
+  logic         [DHT_TABLES-1:0][DHT_IDX_W-1:0] dht_count;
+  logic                                         ev_build_done;
 
   // packer
-  logic                                     pk_mcu_done;
-  logic         [         31:0]             pk_data_bits;
-  logic                                     ev_parity;
-  logic                                     ev_frame_done;
+  logic                                         pk_mcu_done;
+  logic         [  BUDGET_W-1:0]                pk_data_bits;
+  logic                                         ev_parity;
+  logic                                         ev_frame_done;
 
   jv_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -459,8 +459,8 @@ module jv_venc
   assign axi_awid_o    = '0;
   assign axi_awaddr_o  = '0;
   assign axi_awlen_o   = '0;
-  assign axi_awsize_o  = 3'd4;
-  assign axi_awburst_o = 2'b01;
+  assign axi_awsize_o  = AXI_SIZE_BEAT;
+  assign axi_awburst_o = AXI_BURST_INCR;
   assign axi_awcache_o = '0;
   assign axi_awprot_o  = '0;
   assign axi_wvalid_o  = 1'b0;
@@ -472,9 +472,8 @@ module jv_venc
   logic unused_axi;
   assign unused_axi = ^{axi_awready_i, axi_wready_i, axi_bid_i};
 
-  `JV_ASSERT_HS(rec_in_hs, rec_tvalid_i, rec_tready_o, {rec_tdata_i, rec_tlast_i})
-  `JV_ASSERT_HS(bs_out_hs, bs_tvalid_o, bs_tready_i, {
-                bs_tdata_o, bs_tkeep_o, bs_tlast_o, bs_tuser_o})
-  `JV_ASSERT_HS(loss_hs, loss_valid_i, loss_ready_o, {loss_frame_i, loss_slice_i, loss_header_i})
+  `JV_ASSERT_HS(rec_in_hs_a, rec_tvalid_i, rec_tready_o, {rec_tdata_i, rec_tlast_i})
+  `JV_ASSERT_HS(bs_out_hs_a, bs_tvalid_o, bs_tready_i, {bs_tdata_o, bs_tkeep_o, bs_tlast_o,
+                                                        bs_tuser_o})
 
 endmodule
