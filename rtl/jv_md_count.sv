@@ -46,6 +46,10 @@ module jv_md_count
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned LANE_W = $clog2(LEN_LANES);
   localparam logic [2:0] LAST_U = 3'd7;
+  // a lane's size and three zrl codes, and four lanes with the dc and eob codes, fit these
+  // widths at the largest length a lane can return
+  localparam int unsigned LANE_BITS_W = CLEN_W + 2;
+  localparam int unsigned GROUP_BITS_W = LANE_BITS_W + 2;
 
   typedef enum logic {
     CNT_RUN,
@@ -109,8 +113,15 @@ module jv_md_count
 
     always_ff @(posedge clk_i) begin
       if (write && xfm_out_u_i == '0) begin
-        dc_q[e] <= xfm_out_col_i[0];
+        dc_q[e]   <= xfm_out_col_i[0];
         comp_q[e] <= block_comp(chroma_i, xfm_out_tag_i.block);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_block_q[e] <= 1'b0;
+      end else if (write && xfm_out_u_i == '0) begin
         last_block_q[e] <= xfm_out_tag_i.last_block;
       end
     end
@@ -200,26 +211,17 @@ module jv_md_count
   // dc difference
   logic [NUM_COMPONENTS-1:0][COEF_W-1:0] pred;
   logic signed [DIFF_W-1:0] dc_diff;
-  logic [SIZE_W-1:0] dc_cat;
-  logic [MCU_BITS_W-1:0] dc_bits;
-  logic [MCU_BITS_W-1:0] eob_bits;
 
   assign pred = !started_q && row_start ? '0 : pred_q;
   assign dc_diff = DIFF_W'($signed(dc_q[count_entry_q])) - DIFF_W'($signed(pred[entry_comp]));
-  assign dc_cat = value_size(dc_diff);
-  assign dc_bits = MCU_BITS_W'(dc_len_i[entry_chroma][dc_cat]) + MCU_BITS_W'(dc_cat);
-  assign eob_bits = MCU_BITS_W'(eob_len_i[entry_chroma]);
 
-  // group walk
+  // group walk, the runs and bit counts of a group follow in the next stages
   logic [GROUPS-1:0] groups;
   logic [GROUP_W-1:0] group;
   logic [GROUPS-1:0] groups_next;
   logic [POS_W-1:0] last_pos;
   logic [POS_W-1:0] group_last_pos;
-  logic [LEN_LANES-1:0] lane_valid;
-  logic [LEN_LANES-1:0][SYM_W-1:0] lane_symbol;
-  logic [LEN_LANES-1:0][MCU_BITS_W-1:0] lane_side;
-  logic [MCU_BITS_W-1:0] side_sum;
+  logic [LEN_LANES-1:0][SIZE_W-1:0] group_sizes;
 
   assign groups = fresh_q ? group_mask : groups_left_q;
   assign group = GROUP_W'(lowest_one(BLOCK_COEFS'(groups)));
@@ -228,30 +230,13 @@ module jv_md_count
   assign count_block_end = step && groups_next == '0;
 
   always_comb begin
-    logic [POS_W-1:0] prev;
-    prev = last_pos;
-    side_sum = '0;
+    group_last_pos = last_pos;
     for (int i = 0; i < LEN_LANES; i++) begin
-      logic [POS_W-1:0] position;
-      logic [POS_W-1:0] run;
-      position = {group, LANE_W'(i)};
-      run = position - prev - 1'b1;
-      lane_valid[i] = groups != '0 && nonzero[position];
-      lane_symbol[i] = {run[3:0], sizes[position]};
-      lane_side[i] = MCU_BITS_W'(sizes[position]);
-      if (run[4]) begin
-        lane_side[i] = lane_side[i] + MCU_BITS_W'(zrl_len_i[entry_chroma]);
+      group_sizes[i] = sizes[{group, LANE_W'(i)}];
+      if (nonzero[{group, LANE_W'(i)}]) begin
+        group_last_pos = {group, LANE_W'(i)};
       end
-      if (run[5]) begin
-        lane_side[i] = lane_side[i] + MCU_BITS_W'({zrl_len_i[entry_chroma], 1'b0});
-      end
-      if (!lane_valid[i]) begin
-        lane_side[i] = '0;
-      end
-      prev = lane_valid[i] ? position : prev;
-      side_sum = side_sum + lane_side[i];
     end
-    group_last_pos = prev;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,36 +279,104 @@ module jv_md_count
     end
   end
 
+  // group registered for the lane stage
+  logic lane_step_q;
+  logic lane_first_q;
+  logic lane_chroma_q;
+  logic lane_eob_q;
+  logic [GROUP_W-1:0] lane_group_q;
+  logic [POS_W-1:0] lane_prev_q;
+  logic [LEN_LANES-1:0][SIZE_W-1:0] lane_size_q;
+  logic signed [DIFF_W-1:0] lane_dc_diff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_step_q <= 1'b0;
+    end else begin
+      lane_step_q <= step;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      lane_first_q <= fresh_q;
+      lane_chroma_q <= entry_chroma;
+      lane_eob_q <= !nonzero[LAST_POS];
+      lane_group_q <= group;
+      lane_prev_q <= last_pos;
+      lane_size_q <= group_sizes;
+      lane_dc_diff_q <= dc_diff;
+    end
+  end
+
+  // runs, symbols and side bits of each lane
+  logic [LEN_LANES-1:0] lane_valid;
+  logic [LEN_LANES-1:0][SYM_W-1:0] lane_symbol;
+  logic [LEN_LANES-1:0][LANE_BITS_W-1:0] lane_side;
+
+  always_comb begin
+    logic [POS_W-1:0] prev;
+    prev = lane_prev_q;
+    for (int i = 0; i < LEN_LANES; i++) begin
+      logic [POS_W-1:0] position;
+      logic [POS_W-1:0] run;
+      position = {lane_group_q, LANE_W'(i)};
+      run = position - prev - 1'b1;
+      lane_valid[i] = lane_size_q[i] != '0;
+      lane_symbol[i] = {run[3:0], lane_size_q[i]};
+      lane_side[i] = LANE_BITS_W'(lane_size_q[i]);
+      if (run[4]) begin
+        lane_side[i] = lane_side[i] + LANE_BITS_W'(zrl_len_i[lane_chroma_q]);
+      end
+      if (run[5]) begin
+        lane_side[i] = lane_side[i] + LANE_BITS_W'({zrl_len_i[lane_chroma_q], 1'b0});
+      end
+      if (!lane_valid[i]) begin
+        lane_side[i] = '0;
+      end
+      prev = lane_valid[i] ? position : prev;
+    end
+  end
+
+  // dc category and code bits of the first group
+  logic [SIZE_W-1:0] dc_cat;
+  logic [LANE_BITS_W-1:0] dc_bits;
+
+  assign dc_cat  = value_size(lane_dc_diff_q);
+  assign dc_bits = LANE_BITS_W'(dc_len_i[lane_chroma_q][dc_cat]) + LANE_BITS_W'(dc_cat);
+
   // length look-up
   logic [LEN_LANES-1:0] rd_valid_q;
   jv_table_e [LEN_LANES-1:0] rd_table_q;
   logic [LEN_LANES-1:0][SYM_W-1:0] rd_symbol_q;
   logic issue_valid_q;
-  logic [MCU_BITS_W-1:0] issue_side_q;
-  logic [MCU_BITS_W-1:0] issue_fallback_q;
+  logic issue_first_q;
+  logic issue_eob_q;
+  logic [LEN_LANES-1:0][LANE_BITS_W-1:0] issue_side_q;
+  logic [LANE_BITS_W-1:0] issue_dc_bits_q;
+  logic [CLEN_W-1:0] issue_eob_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= '0;
       issue_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= step ? lane_valid : '0;
-      issue_valid_q <= step;
+      rd_valid_q <= lane_step_q ? lane_valid : '0;
+      issue_valid_q <= lane_step_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (step) begin
+    if (lane_step_q) begin
       for (int i = 0; i < LEN_LANES; i++) begin
-        rd_table_q[i] <= entry_chroma ? TBL_AC_CHROMA : TBL_AC_LUMA;
+        rd_table_q[i] <= lane_chroma_q ? TBL_AC_CHROMA : TBL_AC_LUMA;
       end
       rd_symbol_q <= lane_symbol;
-      issue_side_q <= side_sum;
-      issue_fallback_q <= '0;
-      if (fresh_q) begin
-        issue_side_q <= side_sum + dc_bits + (nonzero[LAST_POS] ? '0 : eob_bits);
-        issue_fallback_q <= dc_bits + eob_bits;
-      end
+      issue_first_q <= lane_first_q;
+      issue_eob_q <= lane_eob_q;
+      issue_side_q <= lane_side;
+      issue_dc_bits_q <= dc_bits;
+      issue_eob_len_q <= eob_len_i[lane_chroma_q];
     end
   end
 
@@ -331,10 +384,30 @@ module jv_md_count
   assign len_rd_table_o  = rd_table_q;
   assign len_rd_symbol_o = rd_symbol_q;
 
+  // side bits of the group, with dc and eob bits on the first group of a block
+  logic [LANE_BITS_W-1:0] head_bits;
+  logic [LANE_BITS_W-1:0] fallback_bits;
+  logic [1:0][GROUP_BITS_W-1:0] pair_bits;
+  logic [GROUP_BITS_W-1:0] side_bits;
+
+  always_comb begin
+    head_bits = '0;
+    fallback_bits = '0;
+    if (issue_first_q) begin
+      head_bits = issue_dc_bits_q + (issue_eob_q ? LANE_BITS_W'(issue_eob_len_q) : '0);
+      fallback_bits = issue_dc_bits_q + LANE_BITS_W'(issue_eob_len_q);
+    end
+    for (int i = 0; i < 2; i++) begin
+      pair_bits[i] = GROUP_BITS_W'(issue_side_q[2*i]) + GROUP_BITS_W'(issue_side_q[2*i+1]);
+    end
+    side_bits = pair_bits[0] + pair_bits[1] + GROUP_BITS_W'(head_bits);
+  end
+
   // align the side bits with the returned lengths
   logic [LEN_LAT-1:0] delay_valid_q;
   logic [LEN_LAT-1:0][LEN_LANES-1:0] delay_lanes_q;
-  logic [LEN_LAT-1:0][MCU_BITS_W-1:0] delay_side_q;
+  logic [LEN_LAT-1:0][GROUP_BITS_W-1:0] delay_side_q;
+  logic [LANE_BITS_W-1:0] delay_fallback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,7 +422,8 @@ module jv_md_count
 
   always_ff @(posedge clk_i) begin
     delay_lanes_q[0] <= rd_valid_q;
-    delay_side_q[0]  <= issue_side_q;
+    delay_side_q[0]  <= side_bits;
+    delay_fallback_q <= fallback_bits;
     for (int i = 1; i < LEN_LAT; i++) begin
       delay_lanes_q[i] <= delay_lanes_q[i-1];
       delay_side_q[i]  <= delay_side_q[i-1];
@@ -361,7 +435,7 @@ module jv_md_count
   logic [MCU_BITS_W-1:0] total_q;
 
   always_comb begin
-    group_bits = delay_side_q[LEN_LAT-1];
+    group_bits = MCU_BITS_W'(delay_side_q[LEN_LAT-1]);
     for (int i = 0; i < LEN_LANES; i++) begin
       if (delay_lanes_q[LEN_LAT-1][i]) begin
         group_bits = group_bits + MCU_BITS_W'(len_rd_len_i[i]);
@@ -381,7 +455,7 @@ module jv_md_count
     total_q <= group_bits;
   end
 
-  assign pipe_busy = issue_valid_q || |delay_valid_q || total_valid_q;
+  assign pipe_busy = lane_step_q || issue_valid_q || |delay_valid_q || total_valid_q;
 
   // accumulation and result
   logic finish;
@@ -401,8 +475,8 @@ module jv_md_count
       if (total_valid_q) begin
         coded_acc_q <= coded_acc_q + total_q;
       end
-      if (issue_valid_q) begin
-        fallback_acc_q <= fallback_acc_q + issue_fallback_q;
+      if (delay_valid_q[0]) begin
+        fallback_acc_q <= fallback_acc_q + MCU_BITS_W'(delay_fallback_q);
       end
       if (finish) begin
         coded_acc_q <= '0;
@@ -450,7 +524,7 @@ module jv_md_count
       last_block_a,
       rx_block_end && xfm_out_tag_i.last_block != (xfm_out_tag_i.block == blocks_per_mcu(chroma_i
       ) - 1'b1))
-  `JV_ASSERT_NEVER(dc_range_a, step && fresh_q && dc_cat >= SIZE_W'(DC_SYMS))
+  `JV_ASSERT_NEVER(dc_range_a, lane_step_q && lane_first_q && dc_cat >= SIZE_W'(DC_SYMS))
   `JV_ASSERT_NEVER(pipe_overrun_a, step && state_q != CNT_RUN)
 
 endmodule
