@@ -21,6 +21,8 @@ module jv_xfm
   localparam int unsigned ROW_SHIFT = 9;
   localparam int unsigned COLUMN_SHIFT = 20;
   localparam logic [2:0] LAST = 3'd7;
+  // column pass stages less one
+  localparam int unsigned READ_AHEAD = 3;
 
   typedef struct packed {
     logic [2:0]  index;
@@ -79,9 +81,7 @@ module jv_xfm
   );
 
   // transpose banks
-  // A block's rows fill one bank while the previous block's columns are
-  // read from the other. The eight reads end before the next block can
-  // complete, because its eight rows take at least eight cycles.
+  // two banks suffice, because the eight column reads of a block end by the next block's last row
   logic [7:0][DCT_R_W-1:0] bank_q[2][8];
   logic write_bank_q;
   logic block_done;
@@ -157,14 +157,40 @@ module jv_xfm
       .data_o (column_data)
   );
 
-  // reciprocal read, one cycle ahead of the quantizer
-  assign rcp_rd_en_o = column_valid;
-  assign rcp_rd_table_o = column_meta.tag.chroma;
-  assign rcp_rd_col_o = column_meta.index;
+  // reciprocal read
+  // the read goes out a cycle before the column leaves the column pass and its data is
+  // registered beside coef_q, to keep the input port out of the multiplier path
+  typedef struct packed {
+    logic       chroma;
+    logic [2:0] column;
+  } rcp_request_t;
+
+  logic [READ_AHEAD-1:0] rcp_valid_q;
+  rcp_request_t rcp_request_q[READ_AHEAD];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcp_valid_q <= '0;
+    end else begin
+      rcp_valid_q <= {rcp_valid_q[READ_AHEAD-2:0], read_active_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rcp_request_q[0] <= '{chroma: read_tag_q.chroma, column: read_column_q};
+    for (int stage = 1; stage < READ_AHEAD; stage++) begin
+      rcp_request_q[stage] <= rcp_request_q[stage-1];
+    end
+  end
+
+  assign rcp_rd_en_o = rcp_valid_q[READ_AHEAD-1];
+  assign rcp_rd_table_o = rcp_request_q[READ_AHEAD-1].chroma;
+  assign rcp_rd_col_o = rcp_request_q[READ_AHEAD-1].column;
 
   logic coef_valid_q;
   meta_t coef_meta_q;
   logic [7:0][DCT_F_W-1:0] coef_q;
+  logic [7:0][RCP_W-1:0] rcp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,6 +204,7 @@ module jv_xfm
     if (column_valid) begin
       coef_meta_q <= column_meta;
       coef_q <= column_data;
+      rcp_q <= rcp_rd_data_i;
     end
   end
 
@@ -192,7 +219,7 @@ module jv_xfm
       .valid_i(coef_valid_q),
       .meta_i (coef_meta_q),
       .coef_i (coef_q),
-      .rcp_i  (rcp_rd_data_i),
+      .rcp_i  (rcp_q),
       .valid_o(out_valid_o),
       .meta_o (out_meta),
       .q_o    (out_col_o)
@@ -215,6 +242,8 @@ module jv_xfm
   `JV_ASSERT(in_tag_stable_a, in_valid_i && in_row_q != '0 |-> in_tag_i == block_tag_q)
   `JV_ASSERT(row_order_a, row_valid |-> row_meta.index == write_row_q)
   `JV_ASSERT(bank_free_a, block_done |-> !read_active_q || read_column_q == LAST)
+  `JV_ASSERT(rcp_ahead_a, column_valid == $past(rcp_rd_en_o))
+  `JV_ASSERT(rcp_column_a, column_valid |-> column_meta.index == $past(rcp_rd_col_o))
   `JV_ASSERT(out_next_a, out_valid_o && out_u_o != LAST |=> out_valid_o && out_u_o == $past
                          (out_u_o) + 3'd1)
   `JV_ASSERT(out_first_a, !out_valid_o || out_u_o == LAST |=> !out_valid_o || out_u_o == '0)

@@ -19,19 +19,18 @@ module jv_xfm_quant
   localparam int unsigned MAG_W = DCT_F_W - 1;
   localparam int unsigned LOW_W = 11;
   localparam int unsigned HIGH_W = RCP_W - LOW_W;
-  localparam int unsigned LOW_PROD_W = MAG_W + LOW_W + 1;
-  localparam int unsigned HIGH_PROD_W = MAG_W + HIGH_W + 2;
-  localparam int unsigned ACC_W = HIGH_PROD_W + LOW_W + 1;
+  localparam int unsigned LOW_PROD_W = MAG_W + LOW_W;
+  localparam int unsigned HIGH_PROD_W = MAG_W + HIGH_W;
+  localparam int unsigned ACC_W = MAG_W + RCP_W + 2;
   localparam int unsigned QUOT_W = ACC_W - QUANT_SHIFT;
   localparam int unsigned TOP_W = QUOT_W - COEF_W + 1;
-  localparam logic [HIGH_PROD_W-1:0] ROUND_HIGH = HIGH_PROD_W'(1) << (QUANT_SHIFT - 1 - LOW_W);
+  localparam logic [ACC_W-1:0] ROUND = ACC_W'(1) << (QUANT_SHIFT - 1);
+  localparam logic [ACC_W-1:0] ROUND_NEGATIVE = -ROUND;
   localparam logic [RCP_W-1:0] RCP_MAX = RCP_W'(1) << RCP_SHIFT;
 
-  // multiply in two halves of the reciprocal
-  // A negative F enters as its ones' complement with one more RCP added,
-  // which gives |F| x RCP without a negation ahead of the multiplier. Its
-  // rounding constant is -2^27, so inverting the shifted sum yields
-  // -((|F| x RCP + 2^27) >> 28) and no negation is needed after it either.
+  // products of the two reciprocal halves
+  // a negative F enters as its ones' complement, and stage 2 adds the missing RCP and
+  // rounds with -2^27, which avoids a negation before and after the multipliers
   logic [7:0] sign;
   logic [7:0][MAG_W-1:0] magnitude;
   logic [7:0][LOW_W-1:0] rcp_low;
@@ -44,16 +43,15 @@ module jv_xfm_quant
       sign[v] = coef_i[v][DCT_F_W-1];
       magnitude[v] = coef_i[v][MAG_W-1:0] ^ {MAG_W{sign[v]}};
       {rcp_high[v], rcp_low[v]} = rcp_i[v];
-      low_d[v] = LOW_PROD_W'(magnitude[v]) * LOW_PROD_W'(rcp_low[v])
-          + (sign[v] ? LOW_PROD_W'(rcp_low[v]) : '0);
-      high_d[v] = HIGH_PROD_W'(magnitude[v]) * HIGH_PROD_W'(rcp_high[v])
-          + (sign[v] ? HIGH_PROD_W'(rcp_high[v]) - ROUND_HIGH : ROUND_HIGH);
+      low_d[v] = LOW_PROD_W'(magnitude[v]) * LOW_PROD_W'(rcp_low[v]);
+      high_d[v] = HIGH_PROD_W'(magnitude[v]) * HIGH_PROD_W'(rcp_high[v]);
     end
   end
 
   logic valid_q;
   logic [META_W-1:0] meta_q;
   logic [7:0] sign_q;
+  logic [7:0][RCP_W-1:0] rcp_q;
   logic [7:0][LOW_PROD_W-1:0] low_q;
   logic [7:0][HIGH_PROD_W-1:0] high_q;
 
@@ -71,18 +69,31 @@ module jv_xfm_quant
     if (valid_i) begin
       meta_q <= meta_i;
       sign_q <= sign;
+      rcp_q  <= rcp_i;
       low_q  <= low_d;
       high_q <= high_d;
     end
   end
 
-  // combine and round
+  // carry-save add and rounding
+  logic [7:0][ ACC_W-1:0] high_term;
+  logic [7:0][ ACC_W-1:0] low_term;
+  logic [7:0][ ACC_W-1:0] round_term;
+  logic [7:0][ ACC_W-1:0] partial_sum;
+  logic [7:0][ ACC_W-1:0] partial_carry;
   logic [7:0][ ACC_W-1:0] acc;
   logic [7:0][QUOT_W-1:0] quotient;
 
   always_comb begin
     for (int v = 0; v < 8; v++) begin
-      acc[v] = (ACC_W'(signed'(high_q[v])) <<< LOW_W) + ACC_W'(low_q[v]);
+      high_term[v] = ACC_W'(high_q[v]) << LOW_W;
+      low_term[v] = ACC_W'(low_q[v]);
+      // an or in place of an add, because RCP stays below the rounding bit
+      round_term[v] = sign_q[v] ? ROUND_NEGATIVE | ACC_W'(rcp_q[v]) : ROUND;
+      partial_sum[v] = high_term[v] ^ low_term[v] ^ round_term[v];
+      partial_carry[v] = ((high_term[v] & low_term[v]) | (high_term[v] & round_term[v])
+          | (low_term[v] & round_term[v])) << 1;
+      acc[v] = partial_sum[v] + partial_carry[v];
       quotient[v] = acc[v][ACC_W-1:QUANT_SHIFT] ^ {QUOT_W{sign_q[v]}};
     end
   end
@@ -97,6 +108,10 @@ module jv_xfm_quant
   end
 
   // checks
+  if (RCP_W >= QUANT_SHIFT - 1) begin : g_width_error
+    $error("jv_xfm_quant: RCP_W reaches the rounding bit");
+  end
+
   for (genvar v = 0; v < 8; v++) begin : g_check
     `JV_ASSERT(rcp_range_a, valid_i |-> rcp_i[v] != '0 && rcp_i[v] <= RCP_MAX)
     `JV_ASSERT(quotient_fits_a,

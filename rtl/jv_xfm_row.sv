@@ -98,8 +98,7 @@ module jv_xfm_row
   end
 
   // products
-  // The rounding constant rides in the x = 0 product so that no later
-  // stage needs a third addend.
+  // the rounding constant rides in the x = 0 product to spare the later stages a third addend
   logic signed [ DC_W-1:0] dc_q;
   logic signed [ DC_W-1:0] middle_q;
   logic signed [SUM_W-1:0] even_prod_q[2][2];
