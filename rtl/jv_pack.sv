@@ -50,15 +50,15 @@ module jv_pack
     output logic [BS_UW-1:0] bs_tuser_o,
 
     // status
-    output logic        hdr_done_o,
-    output logic        frame_done_o,
-    output logic        abort_o,
-    output logic        ev_parity_o,
-    output logic        pk_mcu_done_o,
-    output logic [31:0] pk_data_bits_o,
-    output logic        slice_bytes_valid_o,
-    output logic [31:0] slice_bytes_o,
-    output logic        ev_frame_done_o
+    output logic                hdr_done_o,
+    output logic                frame_done_o,
+    output logic                abort_o,
+    output logic                ev_parity_o,
+    output logic                pk_mcu_done_o,
+    output logic [BUDGET_W-1:0] pk_data_bits_o,
+    output logic                slice_bytes_valid_o,
+    output logic [   CNT_W-1:0] slice_bytes_o,
+    output logic                ev_frame_done_o
 );
 
   localparam int unsigned COUNT_W = 4;

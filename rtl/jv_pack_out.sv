@@ -29,10 +29,10 @@ module jv_pack_out
     output logic [BS_UW-1:0] bs_tuser_o,
 
     // packets that left
-    output logic        hdr_left_o,
-    output logic        eoi_left_o,
-    output logic        slice_bytes_valid_o,
-    output logic [31:0] slice_bytes_o
+    output logic             hdr_left_o,
+    output logic             eoi_left_o,
+    output logic             slice_bytes_valid_o,
+    output logic [CNT_W-1:0] slice_bytes_o
 );
 
   localparam int unsigned HOLD_N = BS_KW - 1;
@@ -40,11 +40,12 @@ module jv_pack_out
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef struct packed {
-    jv_tuser_t        tuser;
-    logic             eoi;
-    logic             last;
-    logic [BS_KW-1:0] keep;
-    logic [BS_DW-1:0] data;
+    jv_tuser_t          tuser;
+    logic               eoi;
+    logic               last;
+    logic [COUNT_W-1:0] bytes;
+    logic [BS_KW-1:0]   keep;
+    logic [BS_DW-1:0]   data;
   } beat_t;
 
   // word assembly
@@ -84,17 +85,20 @@ module jv_pack_out
     if (flush_q) begin
       word_valid = 1'b1;
       word.data  = {8'h00, hold_q};
+      word.bytes = COUNT_W'(fill_q);
       word.keep  = keep_mask(COUNT_W'(fill_q));
       word.last  = 1'b1;
       word.eoi   = flush_eoi_q;
       word.tuser = flush_tuser_q;
     end else if (grp_valid_i && total >= COUNT_W'(BS_KW)) begin
       word_valid = 1'b1;
+      word.bytes = COUNT_W'(BS_KW);
       word.keep  = '1;
       word.last  = grp_last_i && total == COUNT_W'(BS_KW);
       word.eoi   = grp_eoi_i && total == COUNT_W'(BS_KW);
     end else if (grp_valid_i && grp_last_i) begin
       word_valid = 1'b1;
+      word.bytes = total;
       word.keep  = keep_mask(total);
       word.last  = 1'b1;
       word.eoi   = grp_eoi_i;
@@ -159,19 +163,19 @@ module jv_pack_out
 
   assign bs_tdata_o = head.data;
   assign bs_tkeep_o = head.keep;
-  assign bs_tlast_o = head.last;
+  assign bs_tlast_o = bs_tvalid_o && head.last;
   assign bs_tuser_o = head.tuser;
   assign pop = bs_tvalid_o && bs_tready_i;
 
   // packets that left
   logic hdr_left_q;
   logic eoi_left_q;
-  logic [31:0] bytes_q;
+  logic [CNT_W-1:0] bytes_q;
   logic slice_valid_q;
-  logic [31:0] slice_bytes_q;
-  logic [31:0] bytes_next;
+  logic [CNT_W-1:0] slice_bytes_q;
+  logic [CNT_W-1:0] bytes_next;
 
-  assign bytes_next = bytes_q + 32'($countones(head.keep));
+  assign bytes_next = bytes_q + CNT_W'(head.bytes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,6 +210,7 @@ module jv_pack_out
   `JV_ASSERT(keep_a, !bs_tvalid_o || bs_tlast_o || bs_tkeep_o == '1)
   `JV_ASSERT(keep_contiguous_a, !bs_tvalid_o || (bs_tkeep_o & (bs_tkeep_o + 1'b1)) == '0)
   `JV_ASSERT(keep_nonzero_a, !bs_tvalid_o || bs_tkeep_o[0])
+  `JV_ASSERT(head_bytes_a, !bs_tvalid_o || 32'(head.bytes) == $countones(bs_tkeep_o))
 
 `ifndef SYNTHESIS
   // no byte lost: bytes taken equal bytes held plus bytes queued plus bytes sent
