@@ -50,14 +50,12 @@ module jv_huff
     output logic [3:0][7:0] dht_count_o,
 
     // status
-    output jv_set_e        cur_set_o,
-    output logic           set_pending_o,
-    output logic           build_cycles_valid_o,
-    output logic    [31:0] build_cycles_o,
-    output logic           ev_build_done_o
+    output jv_set_e             cur_set_o,
+    output logic                set_pending_o,
+    output logic                build_cycles_valid_o,
+    output logic    [CNT_W-1:0] build_cycles_o,
+    output logic                ev_build_done_o
 );
-
-  localparam int unsigned INDEX_W = 9;
 
   // set control
   jv_set_e cur_set_q;
@@ -67,7 +65,7 @@ module jv_huff
   logic last_half_q;
   logic busy_q;
   logic build_half_q;
-  logic [31:0] cycles_q;
+  logic [CNT_W-1:0] cycles_q;
   logic build_start;
   logic build_half;
   logic build_done;
@@ -123,7 +121,7 @@ module jv_huff
       busy_q       <= 1'b1;
       build_half_q <= build_half;
       last_half_q  <= build_half;
-      cycles_q     <= 32'd1;
+      cycles_q     <= CNT_W'(1);
     end else if (busy_q) begin
       if (build_done) begin
         busy_q <= 1'b0;
@@ -187,7 +185,6 @@ module jv_huff
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .start_i              (build_start),
-      .half_i               (build_half),
       .busy_o               (build_running),
       .done_o               (build_done),
       .hist_rd_valid_o      (hist_rd_valid),
@@ -209,7 +206,7 @@ module jv_huff
   );
 
   // result writes into the back half
-  logic [INDEX_W-1:0] wr_index;
+  logic [CODE_INDEX_W-1:0] wr_index;
   logic wr_hit;
   logic code_wr;
 
@@ -223,12 +220,12 @@ module jv_huff
   assign code_wr = code_wr_valid && wr_hit;
 
   // default set
-  logic [INDEX_W-1:0] rom_index;
+  logic [CODE_INDEX_W-1:0] rom_index;
   logic [CODE_W-1:0] rom_code;
   logic [CLEN_W-1:0] rom_len;
-  logic [LEN_LANES-1:0][INDEX_W-1:0] rom_lane_index;
+  logic [LEN_LANES-1:0][CODE_INDEX_W-1:0] rom_lane_index;
   logic [LEN_LANES-1:0][CLEN_W-1:0] rom_lane_len;
-  logic [INDEX_W-1:0] rom_dht_index;
+  logic [DHT_ADDR_W-1:0] rom_dht_index;
   logic [7:0] rom_dht_data;
 
   jv_huff_rom u_rom (

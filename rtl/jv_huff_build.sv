@@ -6,10 +6,6 @@ module jv_huff_build
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       start_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // the table writer in jv_huff applies the half, the builder writes the same entries either way
-    input  logic                       half_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                       busy_o,
     output logic                       done_o,
     output logic                       hist_rd_valid_o,

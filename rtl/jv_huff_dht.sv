@@ -2,25 +2,21 @@
 
 module jv_huff_dht
   import jv_pkg::*;
-#(
-    localparam int unsigned INDEX_W = 9,
-    localparam int unsigned ENTRIES = 412,
-    localparam int unsigned JPEG_TABLES = 4
-) (
+(
     input logic    clk_i,
     input logic    rst_ni,
     input jv_set_e cur_set_i,
 
     // DHT bytes of the current set
-    input  logic                        rd_en_i,
-    input  logic [            1:0]      rd_table_i,
-    input  logic [            7:0]      rd_index_i,
-    output logic [            7:0]      rd_data_o,
-    output logic [JPEG_TABLES-1:0][7:0] count_o,
+    input  logic                       rd_en_i,
+    input  logic [           1:0]      rd_table_i,
+    input  logic [           7:0]      rd_index_i,
+    output logic [           7:0]      rd_data_o,
+    output logic [DHT_TABLES-1:0][7:0] count_o,
 
     // default set
-    output logic [INDEX_W-1:0] rom_index_o,
-    input  logic [        7:0] rom_data_i,
+    output logic [DHT_ADDR_W-1:0] rom_index_o,
+    input  logic [           7:0] rom_data_i,
 
     // builder writes
     input logic            start_i,
@@ -33,20 +29,28 @@ module jv_huff_dht
 );
 
   // BITS then HUFFVAL, tables packed one after the other
-  localparam int unsigned BITS_N = 16;
-  localparam logic [JPEG_TABLES-1:0][INDEX_W-1:0] BASE = {9'd234, 9'd206, 9'd28, 9'd0};
-  localparam logic [JPEG_TABLES-1:0][7:0] SIZE = {8'd178, 8'd28, 8'd178, 8'd28};
-  localparam logic [JPEG_TABLES-1:0][7:0] DEFAULT_COUNT = {8'd162, 8'd12, 8'd162, 8'd12};
+  localparam logic [DHT_TABLES-1:0][DHT_ADDR_W-1:0] BASE = {
+    DHT_ADDR_W'(DHT_BASE_AC_CHROMA),
+    DHT_ADDR_W'(DHT_BASE_DC_CHROMA),
+    DHT_ADDR_W'(DHT_BASE_AC_LUMA),
+    DHT_ADDR_W'(DHT_BASE_DC_LUMA)
+  };
+  localparam logic [DHT_TABLES-1:0][7:0] SIZE = {
+    8'(DHT_AC_BYTES), 8'(DHT_DC_BYTES), 8'(DHT_AC_BYTES), 8'(DHT_DC_BYTES)
+  };
+  localparam logic [DHT_TABLES-1:0][7:0] DEFAULT_COUNT = {
+    8'(AC_SYMS), 8'(DC_SYMS), 8'(AC_SYMS), 8'(DC_SYMS)
+  };
 
-  logic [INDEX_W-1:0] rd_addr;
+  logic [DHT_ADDR_W-1:0] rd_addr;
   logic rd_hit;
-  logic [INDEX_W-1:0] wr_addr;
+  logic [DHT_ADDR_W-1:0] wr_addr;
   logic wr_hit;
   logic [1:0][7:0] rd_entry;
 
-  assign rd_addr = BASE[rd_table_i] + INDEX_W'(rd_index_i);
+  assign rd_addr = BASE[rd_table_i] + DHT_ADDR_W'(rd_index_i);
   assign rd_hit  = rd_index_i < SIZE[rd_table_i];
-  assign wr_addr = BASE[wr_table_i[1:0]] + INDEX_W'(wr_index_i);
+  assign wr_addr = BASE[wr_table_i[1:0]] + DHT_ADDR_W'(wr_index_i);
   assign wr_hit  = wr_valid_i && wr_table_i != TBL_SIDE && wr_index_i < SIZE[wr_table_i[1:0]];
 
   for (genvar half = 0; half < 2; half++) begin : g_half
@@ -57,7 +61,7 @@ module jv_huff_dht
     assign write = wr_hit && wr_half_i == 1'(half);
 
     jv_ram_1p #(
-        .DEPTH(ENTRIES),
+        .DEPTH(DHT_ENTRIES),
         .WIDTH(8)
     ) u_ram (
         .clk_i  (clk_i),
@@ -74,7 +78,7 @@ module jv_huff_dht
   // stage 1, byte read
   logic s1_hit_q;
   jv_set_e s1_set_q;
-  logic [INDEX_W-1:0] s1_addr_q;
+  logic [DHT_ADDR_W-1:0] s1_addr_q;
   logic [7:0] data_q;
 
   always_ff @(posedge clk_i) begin
@@ -103,7 +107,7 @@ module jv_huff_dht
   assign rd_data_o = data_q;
 
   // HUFFVAL counts, summed from the BITS bytes as they are written
-  logic [1:0][JPEG_TABLES-1:0][7:0] count_q;
+  logic [1:0][DHT_TABLES-1:0][7:0] count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,7 +115,7 @@ module jv_huff_dht
     end else begin
       if (start_i) begin
         count_q[start_half_i] <= '0;
-      end else if (wr_hit && wr_index_i < 8'(BITS_N)) begin
+      end else if (wr_hit && wr_index_i < 8'(DHT_BITS)) begin
         count_q[wr_half_i][wr_table_i[1:0]] <= count_q[wr_half_i][wr_table_i[1:0]] + wr_data_i;
       end
     end

@@ -63,13 +63,15 @@ module jv_huff_hist
   endfunction
 
   function automatic logic in_alphabet(jv_table_e table_id, logic [SYM_W-1:0] symbol);
+    logic member;
     case (table_id)
       TBL_AC_LUMA, TBL_AC_CHROMA: begin
-        return symbol == 8'h00 || symbol == 8'hF0 || (symbol[3:0] != 4'h0 && symbol[3:0] <= 4'hA);
+        member = symbol == 8'h00 || symbol == 8'hF0 || (symbol[3:0] != 4'h0 && symbol[3:0] <= 4'hA);
       end
-      TBL_DC_LUMA, TBL_DC_CHROMA: return symbol < SYM_W'(DC_SYMS);
-      default: return symbol < SYM_W'(SIDE_SYMS);
+      TBL_DC_LUMA, TBL_DC_CHROMA: member = symbol < SYM_W'(DC_SYMS);
+      default: member = symbol < SYM_W'(SIDE_SYMS);
     endcase
+    return member;
   endfunction
 
   // reset sweep
@@ -78,7 +80,7 @@ module jv_huff_hist
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swept_q <= 1'b0;
-    end else if (sweep_valid_i && sweep_index_i == 8'hFF) begin
+    end else if (sweep_valid_i && sweep_index_i == SWEEP_W'(SWEEP_LEN - 1)) begin
       swept_q <= 1'b1;
     end
   end

@@ -2,28 +2,19 @@
 
 module jv_huff_index
   import jv_pkg::*;
-#(
-    localparam int unsigned INDEX_W = 9
-) (
-    input  jv_table_e               table_i,
-    input  logic      [  SYM_W-1:0] symbol_i,
-    output logic      [INDEX_W-1:0] index_o,
-    output logic                    valid_o
+(
+    input  jv_table_e                    table_i,
+    input  logic      [       SYM_W-1:0] symbol_i,
+    output logic      [CODE_INDEX_W-1:0] index_o,
+    output logic                         valid_o
 );
-
-  // entry bases of the dense layout, 412 entries in all
-  localparam logic [INDEX_W-1:0] BASE_DC_LUMA = 9'd0;
-  localparam logic [INDEX_W-1:0] BASE_AC_LUMA = 9'd12;
-  localparam logic [INDEX_W-1:0] BASE_DC_CHROMA = 9'd174;
-  localparam logic [INDEX_W-1:0] BASE_AC_CHROMA = 9'd186;
-  localparam logic [INDEX_W-1:0] BASE_SIDE = 9'd348;
 
   logic [3:0] run;
   logic [3:0] size;
-  logic [INDEX_W-1:0] ac_offset;
+  logic [CODE_INDEX_W-1:0] ac_offset;
   logic ac_valid;
-  logic [INDEX_W-1:0] base;
-  logic [INDEX_W-1:0] offset;
+  logic [CODE_INDEX_W-1:0] base;
+  logic [CODE_INDEX_W-1:0] offset;
 
   assign run  = symbol_i[7:4];
   assign size = symbol_i[3:0];
@@ -34,40 +25,41 @@ module jv_huff_index
       ac_offset = '0;
       ac_valid  = 1'b1;
     end else if (symbol_i == 8'hF0) begin
-      ac_offset = 9'd1;
+      ac_offset = CODE_INDEX_W'(1);
       ac_valid  = 1'b1;
     end else begin
-      ac_offset = {2'b0, run, 3'b0} + {4'b0, run, 1'b0} + {5'b0, size} + 9'd1;
-      ac_valid  = size != 4'd0 && size <= 4'd10;
+      ac_offset = (CODE_INDEX_W'(run) << 3) + (CODE_INDEX_W'(run) << 1) + CODE_INDEX_W'(size)
+          + CODE_INDEX_W'(1);
+      ac_valid = size != 4'd0 && size <= 4'd10;
     end
   end
 
   always_comb begin
     case (table_i)
       TBL_DC_LUMA: begin
-        base    = BASE_DC_LUMA;
-        offset  = {1'b0, symbol_i};
-        valid_o = symbol_i < 8'(DC_SYMS);
+        base    = CODE_INDEX_W'(CODE_BASE_DC_LUMA);
+        offset  = CODE_INDEX_W'(symbol_i);
+        valid_o = symbol_i < SYM_W'(DC_SYMS);
       end
       TBL_AC_LUMA: begin
-        base    = BASE_AC_LUMA;
+        base    = CODE_INDEX_W'(CODE_BASE_AC_LUMA);
         offset  = ac_offset;
         valid_o = ac_valid;
       end
       TBL_DC_CHROMA: begin
-        base    = BASE_DC_CHROMA;
-        offset  = {1'b0, symbol_i};
-        valid_o = symbol_i < 8'(DC_SYMS);
+        base    = CODE_INDEX_W'(CODE_BASE_DC_CHROMA);
+        offset  = CODE_INDEX_W'(symbol_i);
+        valid_o = symbol_i < SYM_W'(DC_SYMS);
       end
       TBL_AC_CHROMA: begin
-        base    = BASE_AC_CHROMA;
+        base    = CODE_INDEX_W'(CODE_BASE_AC_CHROMA);
         offset  = ac_offset;
         valid_o = ac_valid;
       end
       TBL_SIDE: begin
-        base    = BASE_SIDE;
-        offset  = {1'b0, symbol_i};
-        valid_o = symbol_i < 8'(SIDE_SYMS);
+        base    = CODE_INDEX_W'(CODE_BASE_SIDE);
+        offset  = CODE_INDEX_W'(symbol_i);
+        valid_o = symbol_i < SYM_W'(SIDE_SYMS);
       end
       default: begin
         base    = '0;
@@ -80,6 +72,6 @@ module jv_huff_index
   // an invalid symbol reads entry 0, which the caller masks
   assign index_o = valid_o ? base + offset : '0;
 
-  `JV_ASSERT_COMB(index_range_a, !valid_o || index_o < INDEX_W'(412))
+  `JV_ASSERT_COMB(index_range_a, !valid_o || index_o < CODE_INDEX_W'(CODE_ENTRIES))
 
 endmodule

@@ -2,10 +2,7 @@
 
 module jv_huff_len
   import jv_pkg::*;
-#(
-    localparam int unsigned INDEX_W = 9,
-    localparam int unsigned ENTRIES = 412
-) (
+(
     input logic    clk_i,
     input logic    rst_ni,
     input jv_set_e cur_set_i,
@@ -18,19 +15,20 @@ module jv_huff_len
     output logic      [LEN_LANES-1:0][CLEN_W-1:0] rd_len_o,
 
     // default set
-    output logic [LEN_LANES-1:0][INDEX_W-1:0] rom_index_o,
-    input  logic [LEN_LANES-1:0][ CLEN_W-1:0] rom_len_i,
+    output logic [LEN_LANES-1:0][CODE_INDEX_W-1:0] rom_index_o,
+    input logic [LEN_LANES-1:0][CLEN_W-1:0] rom_len_i,
 
     // builder writes
-    input logic               wr_valid_i,
-    input logic               wr_half_i,
-    input logic [INDEX_W-1:0] wr_index_i,
-    input logic [ CLEN_W-1:0] wr_len_i
+    input logic                    wr_valid_i,
+    input logic                    wr_half_i,
+    input logic [CODE_INDEX_W-1:0] wr_index_i,
+    input logic [      CLEN_W-1:0] wr_len_i
 );
 
-  // one array of 2,060 bits per half, read by every lane
-  logic [ENTRIES-1:0][CLEN_W-1:0] half0_q;
-  logic [ENTRIES-1:0][CLEN_W-1:0] half1_q;
+  // keep both halves in flops, because all four lanes read a half in every cycle and no
+  // RAM wrapper offers four read ports. each half is 2,060 bits, under the 4,096-bit limit
+  logic [CODE_ENTRIES-1:0][CLEN_W-1:0] half0_q;
+  logic [CODE_ENTRIES-1:0][CLEN_W-1:0] half1_q;
 
   always_ff @(posedge clk_i) begin
     if (wr_valid_i && !wr_half_i) begin
@@ -42,12 +40,12 @@ module jv_huff_len
   end
 
   for (genvar lane = 0; lane < LEN_LANES; lane++) begin : g_lane
-    logic [INDEX_W-1:0] index;
+    logic [CODE_INDEX_W-1:0] index;
     logic index_valid;
     logic s1_valid_q;
     logic s1_hit_q;
     jv_set_e s1_set_q;
-    logic [INDEX_W-1:0] s1_index_q;
+    logic [CODE_INDEX_W-1:0] s1_index_q;
     logic [CLEN_W-1:0] len_q;
 
     jv_huff_index u_index (
@@ -95,6 +93,10 @@ module jv_huff_len
   end
 
   // checks
-  `JV_ASSERT(wr_index_a, !wr_valid_i || wr_index_i < INDEX_W'(ENTRIES))
+  if (CODE_ENTRIES * CLEN_W > jv_ram_pkg::FLOP_BITS) begin : g_size_error
+    $error("jv_huff_len: a length array exceeds the flop limit");
+  end
+
+  `JV_ASSERT(wr_index_a, !wr_valid_i || wr_index_i < CODE_INDEX_W'(CODE_ENTRIES))
 
 endmodule

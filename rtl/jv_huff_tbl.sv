@@ -2,10 +2,7 @@
 
 module jv_huff_tbl
   import jv_pkg::*;
-#(
-    localparam int unsigned INDEX_W = 9,
-    localparam int unsigned ENTRIES = 412
-) (
+(
     input logic    clk_i,
     input logic    rst_ni,
     input jv_set_e cur_set_i,
@@ -19,22 +16,22 @@ module jv_huff_tbl
     output logic                   lk_perr_o,
 
     // default set
-    output logic [INDEX_W-1:0] rom_index_o,
-    input  logic [ CODE_W-1:0] rom_code_i,
-    input  logic [ CLEN_W-1:0] rom_len_i,
+    output logic [CODE_INDEX_W-1:0] rom_index_o,
+    input logic [CODE_W-1:0] rom_code_i,
+    input logic [CLEN_W-1:0] rom_len_i,
 
     // builder writes
-    input logic               wr_valid_i,
-    input logic               wr_half_i,
-    input logic [INDEX_W-1:0] wr_index_i,
-    input logic [ CODE_W-1:0] wr_code_i,
-    input logic [ CLEN_W-1:0] wr_len_i
+    input logic                    wr_valid_i,
+    input logic                    wr_half_i,
+    input logic [CODE_INDEX_W-1:0] wr_index_i,
+    input logic [      CODE_W-1:0] wr_code_i,
+    input logic [      CLEN_W-1:0] wr_len_i
 );
 
   // entry layout: parity, code, length
   localparam int unsigned ENTRY_W = 1 + CODE_W + CLEN_W;
 
-  logic [INDEX_W-1:0] index;
+  logic [CODE_INDEX_W-1:0] index;
   logic index_valid;
   logic [ENTRY_W-1:0] wr_entry;
   logic [1:0][ENTRY_W-1:0] rd_entry;
@@ -57,7 +54,7 @@ module jv_huff_tbl
     assign write = wr_valid_i && wr_half_i == 1'(half);
 
     jv_ram_1p #(
-        .DEPTH(ENTRIES),
+        .DEPTH(CODE_ENTRIES),
         .WIDTH(ENTRY_W)
     ) u_ram (
         .clk_i  (clk_i),
@@ -75,7 +72,7 @@ module jv_huff_tbl
   logic s1_valid_q;
   logic s1_hit_q;
   jv_set_e s1_set_q;
-  logic [INDEX_W-1:0] s1_index_q;
+  logic [CODE_INDEX_W-1:0] s1_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,6 +126,6 @@ module jv_huff_tbl
 
   // checks
   `JV_ASSERT_NEVER(write_current_a, wr_valid_i && cur_set_i == (wr_half_i ? SET_HALF1 : SET_HALF0))
-  `JV_ASSERT(wr_index_a, !wr_valid_i || wr_index_i < INDEX_W'(ENTRIES))
+  `JV_ASSERT(wr_index_a, !wr_valid_i || wr_index_i < CODE_INDEX_W'(CODE_ENTRIES))
 
 endmodule

@@ -32,11 +32,15 @@ CHROMA_AC_SHORT = [
     0x34, 0xE1, 0x25, 0xF1,
 ]
 
-# dense entry layout shared with jv_huff_index
-CODE_BASE = {0: 0, 1: 12, 2: 174, 3: 186, 4: 348}
-CODE_ENTRIES = 412
-DHT_BASE = {0: 0, 1: 28, 2: 206, 3: 234}
-DHT_ENTRIES = 412
+# dense entry layout, the CODE_BASE_* and DHT_BASE_* constants of jv_pkg
+DC = len(DC_SYMBOLS)
+AC = len(AC_SYMBOLS)
+SIDE = len(SIDE_SYMBOLS)
+BITS = 16
+CODE_BASE = {0: 0, 1: DC, 2: DC + AC, 3: 2 * DC + AC, 4: 2 * DC + 2 * AC}
+CODE_ENTRIES = 2 * DC + 2 * AC + SIDE
+DHT_BASE = {0: 0, 1: BITS + DC, 2: 2 * BITS + DC + AC, 3: 3 * BITS + 2 * DC + AC}
+DHT_ENTRIES = 4 * BITS + 2 * DC + 2 * AC
 
 
 def ac_huffval(short):
@@ -106,36 +110,38 @@ def render():
         "",
         "module jv_huff_rom",
         "  import jv_pkg::*;",
-        "#(",
-        "    localparam int unsigned INDEX_W = 9",
-        ") (",
-        "    input  logic [  INDEX_W-1:0]              index_i,",
-        "    output logic [   CODE_W-1:0]              code_o,",
-        "    output logic [   CLEN_W-1:0]              len_o,",
-        "    input  logic [LEN_LANES-1:0][INDEX_W-1:0] lane_index_i,",
-        "    output logic [LEN_LANES-1:0][ CLEN_W-1:0] lane_len_o,",
-        "    input  logic [  INDEX_W-1:0]              dht_index_i,",
-        "    output logic [          7:0]              dht_data_o",
+        "(",
+        "    input  logic [CODE_INDEX_W-1:0]                   index_i,",
+        "    output logic [      CODE_W-1:0]                   code_o,",
+        "    output logic [      CLEN_W-1:0]                   len_o,",
+        "    input  logic [   LEN_LANES-1:0][CODE_INDEX_W-1:0] lane_index_i,",
+        "    output logic [   LEN_LANES-1:0][      CLEN_W-1:0] lane_len_o,",
+        "    input  logic [  DHT_ADDR_W-1:0]                   dht_index_i,",
+        "    output logic [             7:0]                   dht_data_o",
         ");",
         "",
-        "  function automatic logic [CODE_W+CLEN_W-1:0] code_entry(logic [INDEX_W-1:0] index);",
+        "  function automatic logic [CODE_W+CLEN_W-1:0] code_entry(logic [CODE_INDEX_W-1:0] index);",
+        "    logic [CODE_W+CLEN_W-1:0] entry;",
         "    case (index)",
     ]
     for index, code, length in code_rows:
-        lines.append(f"      9'd{index}: return {{16'h{code:04X}, 5'd{length}}};")
+        lines.append(f"      CODE_INDEX_W'({index}): entry = {{16'h{code:04X}, 5'd{length}}};")
     lines += [
-        "      default: return '0;",
+        "      default: entry = '0;",
         "    endcase",
+        "    return entry;",
         "  endfunction",
         "",
-        "  function automatic logic [7:0] dht_entry(logic [INDEX_W-1:0] index);",
+        "  function automatic logic [7:0] dht_entry(logic [DHT_ADDR_W-1:0] index);",
+        "    logic [7:0] entry;",
         "    case (index)",
     ]
     for index, value in dht_rows:
-        lines.append(f"      9'd{index}: return 8'h{value:02X};")
+        lines.append(f"      DHT_ADDR_W'({index}): entry = 8'h{value:02X};")
     lines += [
-        "      default: return '0;",
+        "      default: entry = '0;",
         "    endcase",
+        "    return entry;",
         "  endfunction",
         "",
         "  assign {code_o, len_o} = code_entry(index_i);",

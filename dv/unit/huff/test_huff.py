@@ -44,7 +44,7 @@ class HuffBench:
         self.cycle = 0
         for name in ("sweep_valid_i", "sweep_index_i", "hist_valid_i", "hist_table_i",
                      "hist_symbol_i", "swap_i", "tb_rd_valid_i", "tb_rd_table_i",
-                     "tb_rd_symbol_i", "tb_rd_clear_i", "start_i", "half_i"):
+                     "tb_rd_symbol_i", "tb_rd_clear_i", "start_i"):
             getattr(dut, name).value = 0
 
     async def start(self):
@@ -166,7 +166,6 @@ class HuffBench:
         """Pulse start_i and collect every result write until done_o."""
         dut = self.dut
         dut.start_i.value = 1
-        dut.half_i.value = 1
         await RisingEdge(dut.clk_i)
         dut.start_i.value = 0
         cycles = 1
