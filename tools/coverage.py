@@ -56,25 +56,26 @@ def sim_only_lines(path):
     return lines
 
 
-def branch_return_lines(path):
-    """Lines of functions that return from inside a branch.
+def early_returns(path):
+    """First lines of functions that return anywhere but in their last statement.
 
     Verilator 5.052 puts the count of a block after its return statement, so a
-    block that ends in return always reads zero although it runs.
+    block that ends in return always reads zero although it runs. Functions in
+    rtl/ assign their result and return it once at the end instead.
     """
-    lines, body = set(), None
+    found, body = [], None
     for number, text in enumerate(path.read_text().splitlines(), 1):
-        word = text.strip()
+        word = text.split("//", 1)[0].strip()
         if re.match(r"function\b", word):
-            body = []
+            body, first = [], number
         elif word.startswith("endfunction") and body is not None:
-            statements = [item for item in body if not re.match(r"(end|endcase)\b", item[1])]
-            if any("return" in item[1] for item in statements[:-1]):
-                lines.update(item[0] for item in body)
+            statements = [item for item in body if not re.match(r"(end|endcase)\b", item)]
+            if any(re.search(r"\breturn\b", item) for item in statements[:-1]):
+                found.append(first)
             body = None
         elif body is not None and word:
-            body.append((number, word))
-    return lines
+            body.append(word)
+    return found
 
 
 def read_exclusions(path):
@@ -92,15 +93,17 @@ def read_exclusions(path):
     return rows
 
 
-def excluded(row, file, line, cache):
+def excluded(row, file, fields, cache):
     if not fnmatch.fnmatch(file, row["pattern"]):
         return False
+    line = int(fields["l"])
     if row["region"] == "sim-only":
         if file not in cache:
             cache[file] = sim_only_lines(REPO / file)
         return line in cache[file]
-    first, _, last = row["region"].partition("-")
-    return int(first) <= line <= int(last or first)
+    lines, _, arm = row["region"].partition(":")
+    first, _, last = lines.partition("-")
+    return int(first) <= line <= int(last or first) and arm in ("", fields.get("o"))
 
 
 def percent(hit, total):
@@ -126,6 +129,12 @@ def main():
     if missing:
         raise SystemExit(f"FAIL: suites not listed: {missing}")
 
+    # a function that returns early would read zero in its returning blocks
+    early = [f"{path.relative_to(REPO)}:{line}" for path in sorted((REPO / "rtl").glob("*.sv"))
+             for line in early_returns(path)]
+    if early:
+        raise SystemExit(f"FAIL: functions that return before their last statement: {early}")
+
     # run the suites
     failed = []
     if not args.report_only:
@@ -149,12 +158,14 @@ def main():
     rows = read_exclusions(args.exclusions)
     cache = {}
     kept = {}
+    raw = defaultdict(lambda: defaultdict(int))
     for key, (fields, count) in read_points(merged).items():
         file = str(Path(fields["f"]).resolve().relative_to(REPO)) \
             if Path(fields["f"]).resolve().is_relative_to(REPO) else fields["f"]
         if not file.startswith("rtl/"):
             continue
-        hits = [row for row in rows if excluded(row, file, int(fields["l"]), cache)]
+        raw[fields["t"]][(file, fields["l"], fields.get("n", ""), fields.get("o", ""))] += count
+        hits = [row for row in rows if excluded(row, file, fields, cache)]
         for row in hits:
             row["used"] += 1
         if not hits:
@@ -177,44 +188,37 @@ def main():
                 fields.get("o", ""))] += count
     totals = defaultdict(lambda: [0, 0])
     missed = defaultdict(list)
-    returns = {}
     for (file, kind, line, _, comment), count in folded.items():
-        if file not in returns:
-            returns[file] = branch_return_lines(REPO / file)
-        uncounted = count == 0 and line in returns[file]
-        for name in (file, "total", "uncounted" if uncounted else "counted"):
+        for name in (file, "total"):
             totals[(name, kind)][0] += count > 0
             totals[(name, kind)][1] += 1
         if count == 0:
-            missed[file].append((line, uncounted))
+            missed[file].append((line, comment))
 
-    print(f"\n{'file':32} {'lines':>18} {'branches':>18}  missed, of them in returning branches")
+    print(f"\n{'file':32} {'lines':>18} {'branches':>18}  missed")
     for file in sorted({file for file, _ in totals if file.startswith("rtl/")}) + ["total"]:
         line_hit, line_all = totals[(file, "line")]
         branch_hit, branch_all = totals[(file, "branch")]
-        note = ""
-        if missed.get(file):
-            note = f"  {len(missed[file])}, {sum(item[1] for item in missed[file])}"
+        note = f"  {len(missed[file])}" if missed.get(file) else ""
         print(f"{file:32} {percent(line_hit, line_all)} {line_hit:4}/{line_all:<4}"
               f" {percent(branch_hit, branch_all)} {branch_hit:4}/{branch_all:<4}{note}")
-    line_hit, line_all = totals[("counted", "line")]
-    branch_hit, branch_all = totals[("counted", "branch")]
-    print(f"{'total without returning branches':32} {percent(line_hit, line_all)}"
-          f" {line_hit:4}/{line_all:<4} {percent(branch_hit, branch_all)}"
-          f" {branch_hit:4}/{branch_all:<4}")
-    print("a block that ends in return inside a function always reads zero in Verilator 5.052,"
-          " so missed points there may have run")
+    raw_figures = {kind: (sum(count > 0 for count in raw[kind].values()), len(raw[kind]))
+                   for kind in ("line", "branch")}
+    print(f"{'total before exclusions':32} {percent(*raw_figures['line'])}"
+          f" {raw_figures['line'][0]:4}/{raw_figures['line'][1]:<4}"
+          f" {percent(*raw_figures['branch'])}"
+          f" {raw_figures['branch'][0]:4}/{raw_figures['branch'][1]:<4}")
     user_hit, user_all = totals[("total", "user")]
     print(f"cover properties hit: {user_hit} of {user_all}")
     for file, fields, count in kept.values():
         if fields["t"] == "user" and count == 0:
             print(f"  not hit: {fields['o']} ({file}:{fields['l']})")
 
-    print(f"\nmissed points by file, annotated sources in {annotated}")
+    print(f"\nmissed points by file as line:arm, annotated sources in {annotated}")
     for file in sorted(missed, key=lambda name: -len(missed[name]))[:LARGEST]:
-        lines = sorted({line for line, _ in missed[file]})
-        print(f"  {file}: {len(missed[file])} at lines {', '.join(map(str, lines[:12]))}"
-              f"{' ...' if len(lines) > 12 else ''}")
+        points = [f"{line}:{arm}" for line, arm in sorted(set(missed[file]))]
+        print(f"  {file}: {len(missed[file])} at {', '.join(points[:12])}"
+              f"{' ...' if len(points) > 12 else ''}")
 
     line_hit, line_all = totals[("total", "line")]
     branch_hit, branch_all = totals[("total", "branch")]
