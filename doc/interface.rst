@@ -126,7 +126,7 @@ Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A v
    * - bs_tlast_o
      - out
      - 1
-     - last beat of a packet
+     - last beat of a packet, low while bs_tvalid_o is low
    * - bs_tuser_o
      - out
      - 32
@@ -245,7 +245,7 @@ The write master issues no request, because reference writes belong to the link 
 Reset
 -----
 
-There is one reset domain, so no part of the block can be reset alone. While ``rst_ni`` is low, ``apb_pready_o``, ``apb_pslverr_o``, ``rec_tready_o``, ``bs_tvalid_o``, ``axi_bready_o``, ``loss_ready_o`` and ``irq_o`` are low. The other outputs are not specified during reset, except the constant outputs of the write master. The deassertion of ``rst_ni`` passes through a two-stage synchronizer. The block then clears its histogram banks and sets every quantization entry to 1 in a sweep of 256 cycles.
+There is one reset domain, so no part of the block can be reset alone. While ``rst_ni`` is low, ``apb_pready_o``, ``apb_pslverr_o``, ``rec_tready_o``, ``bs_tvalid_o``, ``bs_tlast_o``, ``axi_bready_o``, ``loss_ready_o`` and ``irq_o`` are low. The other outputs are not specified during reset, except the constant outputs of the write master. Assertion of ``rst_ni`` takes effect at once, and a low pulse of one clock period is long enough. The deassertion passes through a two-stage synchronizer. The block then clears its histogram banks and sets every quantization entry to 1 in a sweep of 256 cycles.
 
 Count the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high as edge 1. The first transfer on each port then completes as follows.
 

@@ -372,10 +372,10 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
      - dir
      - type
      - description
-   * - start_i, half_i
+   * - start_i
      - in
-     - logic, logic
-     - pulse, build into the given half of the code table
+     - logic
+     - pulse, build into the back half that jv_huff selects
    * - busy_o, done_o
      - out
      - logic, logic
