@@ -9,6 +9,7 @@ SEED ?= 1
 MUTANTS ?= dv/mutants/table.tsv
 SYNTH_DIR ?= $(abspath $(CURDIR)/../build/synth)
 FLOW_HOME ?= /opt/orfs/flow
+NETLIST ?= $(SYNTH_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -18,7 +19,7 @@ MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
 
-.PHONY: all lint elab test test-long coverage mutants formal synth clean
+.PHONY: all lint elab test test-long coverage mutants formal synth gatesim clean
 
 all: lint elab test
 
@@ -55,6 +56,10 @@ formal:
 
 synth:
 	$(MAKE) -C syn FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)
+
+# the make synth netlist in Icarus from unknown state, outside CI
+gatesim:
+	$(PYTHON) tools/gatesim.py --netlist $(NETLIST) --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --build $(abspath $(BUILD))/gatesim
 
 clean:
 	rm -rf $(BUILD)
