@@ -39,6 +39,9 @@ Suites
    * - top_corner
      - FirstTransferEdges, ResetEveryPortMidFrame, FrameStartWrites, EventClearCoincidence, SizeLimits, LinkModeRejected, SmallAndNarrowFrames, RecordsCutInLastBlock, LongOutputStalls, SofWhileInFlight
      - the first transfer on every port at edge 259, held over reset or offered then, resets in mid-frame with traffic on every port, writes and loss reports in the frame-start cycle, event and counter clears around the set cycle, rejection for every size, slice and mode reason, single-sample, narrow and 2176-tall frames, records cut in the last block or on the header beat, output stalls of thousands of cycles, and a start-of-frame header taken while the previous frame drains
+   * - top_cover
+     - DefaultTableSweep, DcGroupsAdapted, AbortInsideRecord, HeaderOnlyWhileQueueFull, SliceBytesMaxMeeting
+     - every DC category and run/size symbol of the default tables in luma and chroma with adaptation off, an adapted DC table with rare low categories against FB_BOUND and the frame-start check at and one below the limit, a parity error while a record's samples are stalled, a header-only record behind a full queue, and a SLICE_BYTES_MAX write swept across the cycle in which a slice's byte count is taken
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
@@ -51,7 +54,7 @@ dv/mutants/table.tsv lists the mutants drawn by tools/draw_mutants.py, each with
 Formal and coverage
 -------------------
 
-``make formal`` runs SymbiYosys on two harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. ``make coverage`` merges Verilator's line and branch coverage of the top-level suites. Both run outside CI.
+``make formal`` runs SymbiYosys on two harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. ``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review and top_cover, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches or when an exclusion matches no point. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU frame must match the model.
 
 Planned for the link mode
 -------------------------

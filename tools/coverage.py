@@ -19,7 +19,7 @@ REPO = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(REPO / "dv" / "common"))
 from run_suites import read_suites, run_suite  # noqa: E402
 
-SUITES = ["top_regs", "top_frames", "top_review"]
+SUITES = ["top_regs", "top_frames", "top_review", "top_cover"]
 COVERAGE_ARGS = ["--build-arg=--coverage-line", "--build-arg=--coverage-user"]
 TARGET = 90.0
 LARGEST = 15
