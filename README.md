@@ -48,8 +48,9 @@ make lint elab test mutants
 | mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
 | test-long | full 4096x2176 frames, outside CI |
 | formal | SymbiYosys proofs of the packer and the canonical code assignment, outside CI |
-| coverage | line and branch coverage of the RTL under the top-level suites, outside CI |
+| coverage | line and branch coverage of the RTL under the top-level suites, with reasoned exclusions, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
+| gatesim | the synthesized netlist in Icarus from unknown state: control outputs known from reset on, and one frame against the model, outside CI |
 
 ## Measured results
 
@@ -64,11 +65,13 @@ make lint elab test mutants
 | packer rate, stuffing-heavy stream | one symbol per cycle | 0.9992 symbols and 55.9 output bits per cycle | test (pack) |
 | quantized coefficients against a double-precision DCT | equal except within 1/64 of a rounding boundary | no mismatch outside the exclusion in 6,697 blocks | test (xfm) |
 | mutants | all killed | 24 of 24 killed, one of them by an eqy equivalence proof | mutants |
+| line and branch coverage, top_regs, top_frames, top_review and top_cover | 90% each | 100.0% of lines and 99.9% of branches after exclusions, 94.7% and 99.0% before | coverage |
+| gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met, both tests pass | gatesim |
 
 | synthesis, full size, before placement | cells | macros | worst setup slack | worst hold slack |
 | --- | --- | --- | --- | --- |
-| slow corner (WC) | 311,513 | 44 | +150.0 ps | -60.0 ps |
-| fast corner (BC) | 311,513 | 44 | +862.1 ps | -60.0 ps |
+| slow corner (WC) | 313,161 | 44 | +286.7 ps | -60.0 ps |
+| fast corner (BC) | 313,161 | 44 | +941.8 ps | -60.0 ps |
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
@@ -76,10 +79,10 @@ The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is t
 
 - The link mode is not built: jv_intra, jv_recw, the link decision and reconstruction, the inverse transform, reference invalidation and refresh. A frame with CTRL.MODE set to the link mode is rejected with EVENT.REJECT.
 - make formal (outside CI) proves two properties by bounded model checking: the packer loses no bit (depth 16) and the canonical assignment gives prefix-free codes (depth 20, one whole build). The proofs of the budget and of the region checks are not written, and the harness assertions are not run in simulation.
-- make coverage (outside CI) does not reach its 90% target on the raw line figure: 36.6% of lines and 98.3% of branches over the top suites. Verilator 5.052 never counts a block that ends in `return` inside a function, which leaves the constant Huffman table and a few functions at zero, and without those points the figures are 98.8% and 98.7%. The genuine gaps include counter saturation, an abort in the middle of a record's samples and the motion-vector fields of the link mode.
-- make pnr has not been run. The synthesized design has about 312,000 cells, so layout must go unit by unit or at reduced sizes, and the gate-level run from unknown values in Icarus has not been done.
+- make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
+- make pnr is not part of this release. The synthesized design has about 313,000 cells, so layout must go unit by unit or at reduced sizes.
 - Hold slack is negative before clock-tree synthesis, and whether it closes after it is not known until layout.
-- jv_xfm takes about 82,000 cells on its own (40 constant multipliers and 8 quantizer multipliers), the largest unit.
+- jv_xfm takes about 82,400 cells on its own (40 constant multipliers and 8 quantizer multipliers), the largest unit.
 - Six of the 30 mutants are not drawn yet. They are left for the link-mode units.
 - Two backdoor tests of the RAM wrappers are skipped in the ASAP7 macro build, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
