@@ -53,6 +53,9 @@ mutants:
 formal:
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_pack_bits jv_pack_bits.sby
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_huff_build_canon jv_huff_build_canon.sby legal
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_guard_check jv_md_guard.sby check
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_guard_prove jv_md_guard.sby prove
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_guard_cover jv_md_guard.sby cover
 
 synth:
 	$(MAKE) -C syn FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)

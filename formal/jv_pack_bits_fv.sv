@@ -203,21 +203,25 @@ module jv_pack_bits_fv
       assume (!rst_ni);
     end
   end
-`endif
-  // the assumptions read the reset as a sampled signal, as the assertion macros do
-  /* verilator lint_off SYNCASYNCNET */
-  sym_hold_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) !sym_held_q || (sym_valid_i && sym_i == sym_last_q));
-  extra_len_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) sym_i.extra_len <= CLEN_W'(EXTRA_W));
-  code_len_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) lk_len_i != '0 && lk_len_i <= CLEN_W'(CODE_W));
-  abort_after_kill_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) !(sym_valid_i && sym_i.kind == SK_ABORT) || kill);
-  begin_idle_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) !frame_begin_i ||
-      (!busy && !sym_valid_i && open_q == '0 && reports_due_q == '0));
+
+  `define JV_FV_ASSUME(name, prop) \
+  name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`else
+  // simulation checks the assumptions as assertions, from the first edge after time zero
+  `define JV_FV_ASSUME(name, prop) \
+  /* verilator lint_off SYNCASYNCNET */ \
+  name : assume property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop)); \
   /* verilator lint_on SYNCASYNCNET */
+`endif
+
+  `JV_FV_ASSUME(sym_hold_m, !sym_held_q || (sym_valid_i && sym_i == sym_last_q))
+  `JV_FV_ASSUME(extra_len_m, sym_i.extra_len <= CLEN_W'(EXTRA_W))
+  `JV_FV_ASSUME(code_len_m, lk_len_i != '0 && lk_len_i <= CLEN_W'(CODE_W))
+  `JV_FV_ASSUME(abort_after_kill_m, !(sym_valid_i && sym_i.kind == SK_ABORT) || kill)
+  `JV_FV_ASSUME(begin_idle_m,
+                !frame_begin_i || (!busy && !sym_valid_i && open_q == '0 && reports_due_q == '0))
+
+  `undef JV_FV_ASSUME
 
   // bits in equal payload bits out plus the open bits, once the pipeline is empty
   `JV_ASSERT(no_bit_lost_a,
