@@ -47,7 +47,7 @@ make lint elab test mutants
 | test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff and jv_pack, the common blocks, and the top-level tests |
 | mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
 | test-long | full 4096x2176 frames, outside CI |
-| formal | SymbiYosys proofs of the packer and the canonical code assignment, outside CI |
+| formal | SymbiYosys proofs of the packer, the canonical code assignment and the rate guard's budget, outside CI |
 | coverage | line and branch coverage of the RTL under the top-level suites, with reasoned exclusions, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
 | gatesim | the synthesized netlist in Icarus from unknown state: control outputs known from reset on, and one frame against the model, outside CI |
@@ -78,7 +78,7 @@ The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is t
 ## Known issues
 
 - The link mode is not built: jv_intra, jv_recw, the link decision and reconstruction, the inverse transform, reference invalidation and refresh. A frame with CTRL.MODE set to the link mode is rejected with EVENT.REJECT.
-- make formal (outside CI) proves two properties by bounded model checking: the packer loses no bit (depth 16) and the canonical assignment gives prefix-free codes (depth 20, one whole build). The proofs of the budget and of the region checks are not written, and the harness assertions are not run in simulation.
+- make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The proof of the region checks belongs to the link mode and is not written.
 - make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
 - make pnr is not part of this release. The synthesized design has about 313,000 cells, so layout must go unit by unit or at reduced sizes.
 - Hold slack is negative before clock-tree synthesis, and whether it closes after it is not known until layout.
