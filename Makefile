@@ -8,6 +8,7 @@ JOBS ?= 2
 SEED ?= 1
 MUTANTS ?= dv/mutants/table.tsv
 SYNTH_DIR ?= $(abspath $(CURDIR)/../build/synth)
+PNR_DIR ?= $(abspath $(CURDIR)/../build/pnr)
 FLOW_HOME ?= /opt/orfs/flow
 NETLIST ?= $(SYNTH_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 
@@ -19,7 +20,7 @@ MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
 
-.PHONY: all lint elab test test-long coverage mutants formal synth gatesim clean
+.PHONY: all lint elab test test-long coverage mutants formal synth pnr gatesim clean
 
 all: lint elab test
 
@@ -58,7 +59,11 @@ formal:
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_guard_cover jv_md_guard.sby cover
 
 synth:
-	$(MAKE) -C syn FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)
+	$(MAKE) -C syn synth FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)
+
+# unit by unit layout to routing and final report, outside CI, one work folder per unit
+pnr:
+	$(MAKE) -C syn pnr FLOW_HOME=$(FLOW_HOME) PNR_DIR=$(PNR_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)
 
 # the make synth netlist in Icarus from unknown state, outside CI
 gatesim:

@@ -1,6 +1,12 @@
 export PLATFORM = asap7
+
+# the whole block or one of its units, all from the same file list
+JV_UNITS = jv_regs jv_mbuf jv_md jv_xfm jv_sym jv_huff jv_pack
 export DESIGN_NAME ?= jv_venc
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+ifeq ($(filter $(DESIGN_NAME),jv_venc $(JV_UNITS)),)
+$(error DESIGN_NAME $(DESIGN_NAME) is neither jv_venc nor a unit of it)
+endif
 
 ifndef JV_REPO
 JV_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -35,6 +41,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export SYNTH_MEMORY_MAX_BITS = 10752
 export MACRO_PLACE_HALO = 2 2
 
-# floorplan
+# floorplan, placement and repair, the same for every unit
+# a core at 40 percent leaves room for hold buffers and for the pins of wide unit ports
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+# hold is repaired on estimated wires, so a margin keeps it positive on the extracted ones
+export HOLD_SLACK_MARGIN ?= 10
+export PRE_CTS_TCL = $(JV_REPO)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JV_REPO)/syn/pnr_repair.tcl

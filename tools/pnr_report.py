@@ -1,0 +1,132 @@
+"""Summarize the routed layouts written by make pnr, one work folder per unit.
+
+usage: python tools/pnr_report.py UNIT_DIR [UNIT_DIR ...]
+"""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def sections(text):
+    found = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            found[name] = []
+        elif name:
+            found[name].append(line)
+    return found
+
+
+def worst_slack(lines):
+    slacks = []
+    for line in lines:
+        fields = line.split()
+        if len(fields) == 2 and re.fullmatch(r"-?\d+(\.\d+)?", fields[1]):
+            slacks.append(float(fields[1]))
+    return min(slacks) if slacks else None
+
+
+def one_file(folder, pattern, errors, what):
+    files = sorted(folder.glob(pattern))
+    if len(files) != 1:
+        errors.append(f"expected one {what}, found {len(files)}")
+        return None
+    return files[0]
+
+
+def elapsed_seconds(text):
+    total = 0.0
+    for match in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", text):
+        hours, minutes, seconds = match.groups()
+        total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    return total
+
+
+def unit_summary(folder):
+    errors = []
+    row = {"unit": folder.name}
+
+    check = one_file(folder, "logs/*/*/*/6_3_check.log", errors, "check log")
+    found = sections(check.read_text()) if check else {}
+    for key in ("cells", "macros", "routed"):
+        match = [name for name in found if re.fullmatch(rf"{key} \d+", name)]
+        if match:
+            row[key] = int(match[0].split()[1])
+        else:
+            errors.append(f"{key} section missing")
+    if row.get("routed") == 0:
+        errors.append("nets left unrouted")
+    if check and "end" not in found:
+        errors.append("check log ends early")
+
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = worst_slack(found.get(f"{kind} {corner}", []))
+            row[f"{kind} {corner}"] = slack
+            if slack is None:
+                errors.append(f"{kind} slack at {corner} missing")
+            elif slack < 0:
+                errors.append(f"negative {kind} slack at {corner}")
+
+    # the stock metric, and the violation list of the router when it wrote one
+    metrics = one_file(folder, "logs/*/*/*/5_2_route.json", errors, "route metrics file")
+    if metrics:
+        value = json.loads(metrics.read_text()).get("detailedroute__route__drc_errors")
+        if value is None:
+            errors.append("router DRC count missing")
+        else:
+            row["drc"] = int(value)
+            if row["drc"]:
+                errors.append(f"{row['drc']} router DRC violations")
+    listing = sorted(folder.glob("reports/*/*/*/5_route_drc.rpt"))
+    if listing and "drc" in row:
+        listed = len(re.findall(r"^\s*violation type:", listing[0].read_text(), re.M))
+        if listed != row["drc"]:
+            errors.append(f"router DRC count {row['drc']} disagrees with {listed} listed")
+
+    texts = [log.read_text(errors="replace") for log in sorted(folder.glob("logs/*/*/*/*.log"))]
+    row["minutes"] = sum(elapsed_seconds(text) for text in texts) / 60
+    memory = [int(value) for text in texts for value in re.findall(r"Peak memory: (\d+)KB", text)]
+    row["memory"] = max(memory) / 2**20 if memory else None
+    return row, errors
+
+
+def show(value, form):
+    return "?" if value is None else format(value, form)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="print the layout summary of each unit")
+    parser.add_argument("unit_dirs", nargs="+", type=Path)
+    args = parser.parse_args()
+
+    heads = ["unit", "cells", "macros", "routed", "drc"]
+    heads += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
+    heads += ["minutes", "peak GB"]
+    print("  ".join(f"{head:>10}" for head in heads))
+
+    failures = []
+    for folder in args.unit_dirs:
+        row, errors = unit_summary(folder)
+        cells = [row["unit"], show(row.get("cells"), "d"), show(row.get("macros"), "d")]
+        cells += ["yes" if row.get("routed") else "no", show(row.get("drc"), "d")]
+        for corner in CORNERS:
+            cells += [show(row.get(f"{kind} {corner}"), ".1f") for kind in ("setup", "hold")]
+        cells += [show(row["minutes"], ".0f"), show(row["memory"], ".1f")]
+        print("  ".join(f"{cell:>10}" for cell in cells))
+        failures += [f"{row['unit']}: {error}" for error in errors]
+
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

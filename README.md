@@ -50,6 +50,7 @@ make lint elab test mutants
 | formal | SymbiYosys proofs of the packer, the canonical code assignment and the rate guard's budget, outside CI |
 | coverage | line and branch coverage of the RTL under the top-level suites, with reasoned exclusions, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
+| pnr | unit-by-unit layout to routing and final report at the slow and fast corners, outside CI |
 | gatesim | the synthesized netlist in Icarus from unknown state: control outputs known from reset on, and one frame against the model, outside CI |
 
 ## Measured results
@@ -75,13 +76,22 @@ make lint elab test mutants
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
+make pnr lays the block out unit by unit, because the synthesized design has about 313,000 cells. Each unit runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, with DESIGN_NAME naming the unit) and the same SDC as make synth, which gives every port of a unit the block's budgets. A unit's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the unit has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing report fails the target. The figures below are slack on extracted parasitics for the RTL before the bit counter and quantizer were pipelined further.
+
+| unit | cells | macros | router DRC | setup WC | hold WC | setup BC | hold BC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| jv_mbuf | 6,693 | 2 | 0 | +239.6 ps | +69.9 ps | +638.9 ps | +6.1 ps |
+| jv_sym | 16,184 | 8 | 0 | +429.5 ps | +71.8 ps | +963.8 ps | +7.5 ps |
+| jv_pack | 16,251 | 0 | 0 | +412.8 ps | +54.6 ps | +613.5 ps | +5.2 ps |
+| jv_md | 24,564 | 0 | 0 | +24.7 ps | +67.9 ps | +519.0 ps | +6.8 ps |
+
 ## Known issues
 
 - The link mode is not built: jv_intra, jv_recw, the link decision and reconstruction, the inverse transform, reference invalidation and refresh. A frame with CTRL.MODE set to the link mode is rejected with EVENT.REJECT.
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The proof of the region checks belongs to the link mode and is not written.
 - make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
-- make pnr is not part of this release. The synthesized design has about 313,000 cells, so layout must go unit by unit or at reduced sizes.
-- Hold slack is negative before clock-tree synthesis, and whether it closes after it is not known until layout.
+- make pnr does not pass as a whole. jv_regs (about 51,000 cells, mostly the quantization and reciprocal tables in flops), jv_xfm (about 82,000) and jv_huff (about 134,000) have not been laid out, because they are past 40,000 cells and beyond this machine's memory, and their top modules have no size parameter. The four units in the table were laid out before the latest pipelining of jv_md_count and jv_xfm_quant and have not been laid out again.
+- Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 82,400 cells on its own (40 constant multipliers and 8 quantizer multipliers), the largest unit.
 - Six of the 30 mutants are not drawn yet. They are left for the link-mode units.
 - Two backdoor tests of the RAM wrappers are skipped in the ASAP7 macro build, because the macro models hold no `mem_q` array.
