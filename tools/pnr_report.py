@@ -9,19 +9,9 @@ import re
 import sys
 from pathlib import Path
 
+from syn_report import sections
+
 CORNERS = ("WC", "BC")
-
-
-def sections(text):
-    found = {}
-    name = None
-    for line in text.splitlines():
-        if line.startswith("== "):
-            name = line[3:].strip()
-            found[name] = []
-        elif name:
-            found[name].append(line)
-    return found
 
 
 def worst_slack(lines):
