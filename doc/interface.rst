@@ -1,7 +1,7 @@
 Joist-VENC interface
 ====================
 
-jv_venc takes MCU records on a 128-bit AXI4-Stream input, codes them as baseline JPEG and sends the result as one 64-bit AXI4-Stream packet per frame header and per slice. Software controls it through APB4 registers and two quantization banks. An AXI4 write master and a loss-report input are present for the link mode, which this release does not contain. Everything runs on one clock. How the bitstream contents are computed is given in "Joist-VENC specification", and this manual gives what is seen at the ports and registers.
+jv_venc takes MCU and macroblock records on a 128-bit AXI4-Stream input, codes them as baseline JPEG or in the link mode and sends the result as one 64-bit AXI4-Stream packet per frame header and per slice. Software controls it through APB4 registers and two quantization banks. In the link mode an AXI4 write master stores the reconstructed reference frame. A loss-report input is present for the recovery of the link mode, which this release does not contain. Everything runs on one clock. How the bitstream contents are computed is given in "Joist-VENC specification", and this manual gives what is seen at the ports and registers.
 
 Ports
 -----
@@ -138,63 +138,63 @@ Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A v
    * - port
      - dir
      - width
-     - value in this release
+     - description
    * - axi_awvalid_o
      - out
      - 1
-     - 0
+     - write address valid
    * - axi_awready_i
      - in
      - 1
-     - ignored
+     - write address ready
    * - axi_awid_o
      - out
      - 4
-     - 0
+     - always 0
    * - axi_awaddr_o
      - out
      - 40
-     - 0
+     - tile address, aligned to the burst size
    * - axi_awlen_o
      - out
      - 8
-     - 0
+     - 15 for a luma tile, 7 for a chroma tile
    * - axi_awsize_o
      - out
      - 3
-     - 4 (16 bytes)
+     - always 4 (16 bytes)
    * - axi_awburst_o
      - out
      - 2
-     - 1 (INCR)
+     - always 1 (INCR)
    * - axi_awcache_o
      - out
      - 4
-     - 0
+     - always 0
    * - axi_awprot_o
      - out
      - 3
-     - 0
+     - always 0
    * - axi_wvalid_o
      - out
      - 1
-     - 0
+     - write data valid
    * - axi_wready_i
      - in
      - 1
-     - ignored
+     - write data ready
    * - axi_wdata_o
      - out
      - 128
-     - 0
+     - 16 reconstructed samples, the first in bits 7:0
    * - axi_wstrb_o
      - out
      - 16
-     - 0
+     - all ones
    * - axi_wlast_o
      - out
      - 1
-     - 0
+     - last beat of a burst
    * - axi_bvalid_i
      - in
      - 1
@@ -240,7 +240,7 @@ Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A v
      - 1
      - the frame-header packet was lost
 
-The write master issues no request, because reference writes belong to the link mode. A stray write response is still accepted. A loss report is accepted in every cycle once reset has ended, and it is counted in CNT_LOSS and flagged in EVENT.LOSS. It has no other effect in this release, whatever frame and slice it names.
+The write master is used by link frames only, as given in section "Reference writes". A loss report is accepted in every cycle once reset has ended, and it is counted in CNT_LOSS and flagged in EVENT.LOSS. It has no other effect in this release, whatever frame and slice it names.
 
 Reset
 -----
@@ -265,7 +265,7 @@ Count the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high as 
    * - bitstream output
      - only once a frame produces output
    * - write address and data (AW, W)
-     - never in this release
+     - only once a link frame produces reconstruction
 
 A reset returns every register, counter and quantization entry to its reset value, makes the built-in default table set current, discards a built set not yet installed and restarts the frame number at 0. A reset in the middle of traffic abandons every frame in flight, so whatever the receiver already holds of such a frame is incomplete. The stream restarts with the frame-header packet of the first frame after reset.
 
@@ -339,6 +339,8 @@ The sample beats hold 8-bit samples, 16 to a beat, the first sample in bits 7:0.
      - 12
      - 13
 
+A link-mode record has one header beat and 72 sample beats, 73 beats in all: the source macroblock, the best integer-vector prediction and the co-located prediction, each as the 24 sample beats of a 4:2:0 MCU. Its header carries the vector of the prediction in mv_x and mv_y, in luma samples, as signed 16-bit values.
+
 Y0 is the upper left 8x8 luma block of the MCU, Y1 the upper right, Y2 the lower left and Y3 the lower right. A frame's records are sent in raster order of MCUs, starting with the record at MCU (0, 0), which has sof set. A record is short when TLAST comes before its last beat, the header beat included, and overlong when TLAST is not set on its last beat. The handling of short, overlong, misplaced and surplus records is given in the specification, section "Errors".
 
 Record acceptance
@@ -404,6 +406,8 @@ The frame header is written exactly as follows, with every length big-endian as 
      - 0x11, 0x11, 0x11
      - 0, 1, 1
 
+A link frame leaves as one frame-header packet and one packet per slice, in the format of "Joist-VENC specification", section "Packets", with TKEEP, TLAST and TUSER as for JPEG packets.
+
 The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows from 0 at the top of the frame. Padding bits are ones. Every 0xFF byte of entropy-coded data, a padded byte included, is followed by a stuffed 0x00. A slice packet ends with the marker that follows its last row.
 
 .. list-table:: TUSER
@@ -414,7 +418,7 @@ The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows
      - description
    * - 3:0
      - kind
-     - 0 JPEG frame header, 1 JPEG slice, 2 and 3 reserved for the link mode
+     - 0 JPEG frame header, 1 JPEG slice, 2 link frame header, 3 link slice
    * - 19:4
      - frame
      - frame number, the value of FRAME_NUM for this frame
@@ -424,6 +428,13 @@ The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows
    * - 31:29
      - reserved
      - 0
+
+Reference writes
+----------------
+
+Every MB of an accepted link frame is written to the reference buffer of the frame as two bursts, its luma tile and then its chroma tile, at the addresses of "Joist-VENC specification", section "Reference frame in memory". Bursts are issued in MB coding order, and the W beats of each burst follow in the order of the addresses. The write master issues an address without waiting for earlier responses, up to four bursts whose response has not been accepted, and it may present a burst's data before, with or after its address. Every response is accepted. Backpressure on AW, W or B stalls the macroblock pipeline once the reconstruction buffers are full, and nothing is lost.
+
+A link frame is done when its last packet has left and the responses of all its bursts have been accepted. EVENT.FRAME_DONE is set and STATUS.FRAME_OPEN falls two edges after the later of the two, so software and the motion-estimation stage can read the reference once EVENT.FRAME_DONE is set. The next frame starts only after that.
 
 Registers
 ---------
@@ -538,7 +549,7 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
    * - 0x020
      - STATUS
      - RO
-     - 0x00000001
+     - 0x00000081
      - block state
    * - 0x024
      - EVENT
@@ -555,6 +566,26 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
      - RO
      - 0x00000000
      - number of the frame started last
+   * - 0x030
+     - REF_BASE0
+     - RW
+     - 0x00000000
+     - base of reference buffer 0, address bits 39:8, shadowed
+   * - 0x034
+     - REF_BASE1
+     - RW
+     - 0x00000000
+     - base of reference buffer 1, address bits 39:8, shadowed
+   * - 0x038
+     - REF_STRIDE
+     - RW
+     - 0x00000000
+     - bytes from one MB row of luma tiles to the next, shadowed
+   * - 0x03C
+     - REF_CHROMA
+     - RW
+     - 0x00000000
+     - offset of the chroma plane from the buffer base in bytes, shadowed
    * - 0x040 to 0x06C
      - CNT_*
      - WC
@@ -601,7 +632,7 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
    * - CTRL
      - 0
      - MODE
-     - 0 JPEG, 1 link mode, which this release rejects
+     - 0 JPEG, 1 link mode
    * - CTRL
      - 2:1
      - CHROMA
@@ -666,12 +697,28 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
      - 5:4
      - CUR_SET
      - current table set, 0 the built-in default, 1 half 0, 2 half 1
+   * - STATUS
+     - 6
+     - REF_BUF
+     - reference buffer written by the last accepted link frame
+   * - STATUS
+     - 7
+     - INTRA_REQ
+     - the next accepted link frame will be coded as an intra frame
+   * - REF_STRIDE
+     - 31:8
+     - STRIDE
+     - in units of 256 bytes, bits 7:0 read 0
+   * - REF_CHROMA
+     - 31:7
+     - OFFSET
+     - in units of 128 bytes, bits 6:0 read 0
    * - FRAME_NUM
      - 15:0
      - FRAME_NUM
      - taken at every frame start, rejected frames included, from 0 after reset, wrapping at 16 bits
 
-Writes to CTRL, SIZE, SLICE, BUDGET, LAMBDA, REFRESH and VRANGE take effect at the next frame start, when they are copied into the frame's shadow. A frame whose shadowed values are out of range is rejected as given in the specification, section "Frames and slices". Counters saturate at 0xFFFFFFFF. SLICE_BITS excludes stuffing, padding and markers, and is exact only for frames that are not ended by a parity error.
+Writes to CTRL, SIZE, SLICE, BUDGET, LAMBDA, REFRESH, VRANGE and the four REF_* registers take effect at the next frame start, when they are copied into the frame's shadow. A frame whose shadowed values are out of range is rejected as given in the specification, section "Frames and slices". Counters saturate at 0xFFFFFFFF. SLICE_BITS excludes stuffing, padding and markers, and is exact only for frames that are not ended by a parity error.
 
 Quantization entries are 8 bits wide, one per word. The entry for bank b, table t and natural index k (row v, column u, k = 8v + u) is at 0x400 + 4(128b + 64t + k). A write takes the entry from bits 7:0 and ignores the rest. A read returns the entry in bits 7:0.
 

@@ -1,7 +1,7 @@
 Joist-VENC specification
 ========================
 
-Joist-VENC is the back end of a low-delay video encoder. It takes MCU records from a motion-estimation stage and produces a sliced bitstream on one 480 MHz clock. A register selects, per frame, ITU-T T.81 baseline JPEG or the link mode, a predictive 4:2:0 format of the block's own. This release contains the JPEG mode. Every frame is coded in slices of whole MCU rows, every slice leaves as one AXI4-Stream packet, and no slice exceeds its bit budget. The ports and registers are specified in "Joist-VENC interface", and the ports between units in "Joist-VENC unit interfaces".
+Joist-VENC is the back end of a low-delay video encoder. It takes MCU records from a motion-estimation stage and produces a sliced bitstream on one 480 MHz clock. A register selects, per frame, ITU-T T.81 baseline JPEG or the link mode, a predictive 4:2:0 format of the block's own that this specification defines in section "Link mode". Every frame is coded in slices of whole MCU rows, every slice leaves as one AXI4-Stream packet, and no slice exceeds its bit budget. The ports and registers are specified in "Joist-VENC interface", and the ports between units in "Joist-VENC unit interfaces".
 
 Units and pipeline
 ------------------
@@ -139,11 +139,243 @@ Latency
 
 jv_mbuf forms the slice-end gate of "Joist-VENC interface", section "Record acceptance", from hdr_done_i, md_idle_i, sym_le1_i and an empty job queue. Behind the gate the slice's last MCU waits behind at most one MCU of symbols, which keeps its TLAST within the 1,200-cycle target given there.
 
-Link mode rules
----------------
+Link mode
+---------
 
-The link mode is not built. The following rules belong to it and are part of this specification, because the JPEG path shares the state that they decide.
+The link mode codes 4:2:0 frames predictively for a receiver that keeps its own copy of the reference frame. Its unit is the macroblock (MB) of 16x16 luma samples and two 8x8 chroma blocks, in the block order Y0, Y1, Y2, Y3, Cb, Cr of the JPEG 4:2:0 MCU. The frame has ceil(WIDTH / 16) MB columns and ceil(HEIGHT / 16) MB rows, and a slice is SLICE.ROWS MB rows. The reference is the reconstruction of the previous coded link frame, which the block writes to memory through the reference write master. Encoder and decoder form every prediction and every reconstruction with the integer arithmetic below, so a decoder that receives every packet holds exactly the encoder's reconstruction.
 
-* After reset, and whenever the link frame size changes, an intra frame is required. The request clears only when a link frame has been accepted and coded as intra.
-* Rejection is decided first at a link frame start. Pending invalid rows and a forced-intra request are cleared, and the refresh band and its records advance, only for an accepted frame.
+Rules across frames
+~~~~~~~~~~~~~~~~~~~
+
+* After reset, and whenever a link frame's WIDTH or HEIGHT differs from those of the last accepted link frame, an intra frame is required. The request clears only when a link frame has been accepted and coded as an intra frame. In an intra frame every MB is coded as intra or fallback.
+* Rejection is decided first at a link frame start. Pending invalid rows and a forced-intra request are cleared, the reference buffer changes, and the refresh band and its records advance, only for an accepted frame.
 * Rows per slice and the vertical vector range of the current frame and of the four frames before it are kept, so a loss report is mapped to rows with the values of the frame it names and widened for each elapsed frame with that frame's range.
+* JPEG frames between link frames leave the reference, the reference buffer and the intra request unchanged.
+
+Frame-start check
+~~~~~~~~~~~~~~~~~
+
+A link frame is rejected when CHROMA is not 4:2:0, when any entry of table 0 or table 1 of its quantization bank is below 2, for the size and slice reasons of section "Frames and slices", or when the budget check below fails. The entry limit keeps every residual coefficient inside the DC categories 0 to 11 and the AC sizes 1 to 10 of the JPEG alphabets.
+
+The fallback bound F of a table set is the exact cost of the most expensive fallback MB. With len_T(s) the code length of symbol s in table T,
+
+  F = len_4(3) + sum over the six blocks of ( max over c = 0 to 11 of (len_DC(c) + c) + len_AC(EOB) ),
+
+where the luma blocks use tables 0 and 1 and the chroma blocks tables 2 and 3. A slice packet adds 128 bits of header and trailer and at most 7 padding bits to its MB data. With R_max = min(SLICE.ROWS, MB rows) and N_max = R_max times the MB columns, the frame is rejected when
+
+  BUDGET < 135 + N_max max(F_current, F_default).
+
+FB_BOUND reports the larger F.
+
+Record and prediction
+~~~~~~~~~~~~~~~~~~~~~
+
+A link record carries the source MB, the best integer-vector prediction with its vector (mv_x, mv_y) in luma samples, and the co-located prediction, in that order, each as 24 beats in the layout of the 4:2:0 MCU ("Joist-VENC interface", section "Record format"). The block takes both predictions as given. For the stream to decode without drift, the sender must form them from the reference exactly as a decoder does:
+
+* Luma sample (i, j) of the MB at column x and row y, 0 <= i, j < 16, is the reference sample at column clamp(16x + i + mv_x, 0, 16 MB columns - 1) and row clamp(16y + j + mv_y, 0, 16 MB rows - 1).
+* Chroma sample (i, j), 0 <= i, j < 8, of each chroma plane is the reference sample at column clamp(8x + i + (mv_x >> 1), 0, 8 MB columns - 1) and row clamp(8y + j + (mv_y >> 1), 0, 8 MB rows - 1), with an arithmetic shift.
+* The co-located prediction is the same with a zero vector.
+
+The reference covers whole MBs, so samples beyond WIDTH and HEIGHT are reconstructed samples like any other.
+
+Macroblock types
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - value
+     - prediction
+     - residual
+   * - skip
+     - 0
+     - co-located prediction
+     - none
+   * - inter
+     - 1
+     - the record's prediction
+     - six blocks
+   * - intra
+     - 2
+     - per luma block one of four predictors, chroma DC, from the reconstruction of the current frame
+     - six blocks
+   * - fallback
+     - 3
+     - 128 in every sample
+     - six blocks, DC only
+
+The reconstruction of a sample is clip(P + r, 0, 255), with P the prediction and r the inverse transform of the block's dequantized coefficients. A skip MB is its co-located prediction. A fallback MB codes the quantized DC of each block of the source level-shifted by 128, as in the JPEG mode, with every AC coefficient 0, so it references nothing. A fill MB, issued for a missing record, is a fallback MB with every DC coefficient 0 and reconstructs to 128.
+
+Residual coding
+~~~~~~~~~~~~~~~
+
+The residual of a block is the source minus the prediction, 9-bit signed samples from -255 to 255. It is transformed and quantized exactly as the level-shifted samples of the JPEG mode (section "Transform and quantization"), with table 0 of the frame's bank for luma and table 1 for chroma. The widths given there hold for residuals too.
+
+The quantized block is coded in the zigzag order of T.81 as in the JPEG mode, with one difference: the DC coefficient q(0) itself is coded, as its category c and c extra bits in the DC table of the block, rather than a difference. The AC coefficients follow with run/size symbols, ZRL and EOB exactly as in section "Symbols". Luma blocks use tables 0 and 1, chroma blocks tables 2 and 3. A fallback block codes q(0) and then EOB.
+
+Dequantization and inverse transform
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With Q(k) the quantization entry of natural index k, the dequantized coefficient is G(k) = q(k) Q(k). In the link mode the residual is within 255 in magnitude and Q(k) is at least 2, so the magnitude of G(k) is at most 2,295 and G(k) fits 13 signed bits. The inverse transform uses the constants K(u, x) of the forward transform. Its first pass takes the columns u in the order the forward transform produces them,
+
+  H(u, y) = (sum over v of G(8v + u) K(v, y) + 2^12) >> 13,
+
+a 20-bit signed value, and its second pass gives the residual of row y,
+
+  r(y, x) = (sum over u of H(u, y) K(u, x) + 2^23) >> 24,
+
+a 17-bit signed value, both with arithmetic shifts. A block whose only nonzero coefficient is G(0) gives r = (G(0) + 4) >> 3 in every sample.
+
+Intra prediction
+~~~~~~~~~~~~~~~~
+
+Each luma block is predicted from reconstructed samples of the current frame: the row T(0..7) above it, the column L(0..7) to its left, and the corner C above and to the left. For Y0 they come from the MB above, the MB to the left and the MB above-left, for Y1 from the MB above and from Y0, for Y2 from Y0 and the MB to the left, for Y3 from Y1, Y2 and Y0. The samples above are available unless they lie in the MB above and the MB is in the first MB row of its slice. The samples to the left are available unless they lie in the MB to the left and the MB is in column 0. C is available when both are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - value
+     - P(y, x)
+     - needs
+   * - DC
+     - 0
+     - (sum T + sum L + 8) >> 4 with both, (sum + 4) >> 3 with one, 128 with none
+     - nothing
+   * - horizontal
+     - 1
+     - L(y)
+     - left
+   * - vertical
+     - 2
+     - T(x)
+     - above
+   * - gradient
+     - 3
+     - clip(L(y) + T(x) - C, 0, 255)
+     - above and left
+
+The mode of a luma block is the available mode with the smallest sum of absolute differences between the source block and its prediction, and of equal sums the one with the smaller value. Each luma block is reconstructed before the next one is predicted. Each chroma block uses the DC mode on its own plane, with the 8 samples above and the 8 to the left under the same availability rule, and codes no mode.
+
+Decision and cost
+~~~~~~~~~~~~~~~~~
+
+The candidates are skip, inter, intra and fallback. Skip and inter are not candidates in an intra frame, and inter is not a candidate when abs(mv_x) exceeds VRANGE.HORIZONTAL or abs(mv_y) exceeds VRANGE.VERTICAL. Each candidate has the exact bit count b of its MB syntax (section "Macroblock syntax") from the code lengths of the slice's table set, with the vector difference taken against the decision of the previous MB, and the sum of squared differences D between the source and the candidate's reconstruction over the 384 samples of the MB. Its cost is
+
+  J = 16 D + LAMBDA b,
+
+an unsigned 32-bit value, because D is below 2^25, b is below 2^14 and LAMBDA is 16 bits wide. LAMBDA is in units of 1/16 of a squared sample per bit.
+
+The guard of section "Rate guard" applies with exact figures. For a link slice B = BUDGET - 135, U is the sum of b over the slice's MBs already decided, n is the number of MBs left in the slice including this one, and F is that of the slice's set. If B - U < n F the MB is a fallback. Otherwise a candidate is allowed when U + b + (n - 1) F <= B, which the fallback always is. The MB takes the allowed candidate with the smallest J, and of equal costs the one with the smaller type value. EVENT.FALLBACK is raised for an MB that is a fallback because B - U < n F or because the intra candidate was not allowed. A fill MB is coded whatever the guard says, and its bits enter U. SLICE_BITS reports the sum of b over the slice.
+
+Macroblock syntax
+~~~~~~~~~~~~~~~~~
+
+Side information is coded with table 4, whose symbols are given below. Every code is written most significant bit first, and every extra-bit field holds v for v >= 0 and v + 2^c - 1 for v < 0, in c bits, where c is the bit length of abs(v).
+
+.. list-table::
+   :header-rows: 1
+
+   * - side symbol
+     - meaning
+   * - 0 to 3
+     - MB type
+   * - 4 to 7
+     - intra luma mode 0 to 3
+   * - 8 to 17
+     - vector difference category 0 to 9, followed by its extra bits
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - syntax
+   * - skip
+     - type
+   * - inter
+     - type, horizontal vector difference, vertical vector difference, six blocks
+   * - intra
+     - type, modes of Y0 to Y3, six blocks
+   * - fallback
+     - type, six blocks of q(0) and EOB
+
+The vector predictor is the vector of the previous MB of the same MB row if that MB is an inter MB, and (0, 0) otherwise. The vector difference is the vector minus the predictor, each component from -510 to 510.
+
+Packets
+~~~~~~~
+
+Every accepted link frame leaves as one frame-header packet followed by one packet per slice. Multi-byte fields are big-endian. The CRC is CRC-32 with the reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF and final complement (as in ISO/IEC 3309 and zlib), over every earlier byte of the packet, sent as a 32-bit big-endian value.
+
+.. list-table:: Frame-header packet
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 2
+     - 0x4A 0x56 0x00
+   * - 3 to 4
+     - frame number, the value of FRAME_NUM for the frame
+   * - 5 to 8
+     - WIDTH, HEIGHT
+   * - 9 to 10
+     - SLICE.ROWS
+   * - 11 to 138
+     - tables 0 and 1 of the frame's quantization bank, 64 entries each in zigzag order
+   * - 139
+     - table-set identifier
+   * - 140
+     - 1 when code lengths follow, 0 otherwise
+   * - 141 to 552
+     - only when byte 140 is 1, the code length of every symbol, one byte each: table 0 by category 0 to 11, table 1 by ascending symbol value over its 162 symbols, table 2, table 3, then table 4 by symbol 0 to 63
+   * - last 4
+     - CRC
+
+.. list-table:: Slice packet
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 2
+     - 0x4A 0x56 0x01
+   * - 3 to 4
+     - frame number
+   * - 5 to 6
+     - slice index from 0
+   * - 7
+     - table-set identifier
+   * - 8 onwards
+     - the slice's MBs in raster order, padded with one bits to a byte boundary
+   * - last 8
+     - the number of MB data bytes as a 32-bit value, then the CRC
+
+The length and the CRC close the packet rather than open it, because the packet is sent while it is coded and is never held whole in the block. There is no byte stuffing and no marker inside a link packet.
+
+The table-set identifier is 0 for the built-in default set. Each built set that becomes current takes the next value from 1 to 255, wrapping from 255 to 1, counted from reset. A frame header carries the code lengths when no link frame header has carried a set since reset, or when the current set has changed since the last link frame header that carried one. A decoder rebuilds the codes from the lengths as in steps 5 and 6 of section "Huffman tables".
+
+Reference frame in memory
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block keeps two reference buffers. Each accepted link frame writes its reconstruction into the buffer that the previous accepted link frame did not write, starting with buffer 0 after reset, so a frame never overwrites the reference that its records were predicted from. STATUS.REF_BUF names the buffer written by the last accepted link frame.
+
+Each buffer holds MB tiles in two planes, laid out as below, with base the buffer's REF_BASE value times 256, S the value of REF_STRIDE and O that of REF_CHROMA.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plane
+     - tile of MB (x, y)
+     - contents
+   * - luma
+     - base + y S + 256 x
+     - 16 rows of 16 samples, row j at offset 16 j
+   * - chroma
+     - base + O + y S / 2 + 128 x
+     - Cb as 8 rows of 8 samples, row j at offset 8 j, then Cr at offset 64 in the same way
+
+A tile is one burst: 16 beats of 16 bytes for luma and 8 beats for chroma, with every byte strobe set, so a tile holds exactly the sample beats of a record. S must be a multiple of 256 of at least 256 times the MB columns, and O must leave the planes apart. The write order, outstanding-write limit and error responses of the write master are given in "Joist-VENC interface", section "Reference writes".
+
+Errors in the link mode
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Record errors are handled as in section "Errors", with a fill MB wherever the JPEG mode issues a fill MCU, so every slice keeps all its MBs and the reconstruction stays defined. When a code look-up fails parity, jv_pack drops that symbol and every later symbol of the frame, pads the open byte, closes the open slice packet with its length and CRC and ends the frame. The reference buffer that such a frame was writing is then incomplete, and the next link frame is coded as an intra frame. A write response other than OKAY raises EVENT.AXI_ERR and is otherwise ignored.

@@ -481,3 +481,186 @@ jv_huff_hist holds two histogram banks. One counts the events of the open frame 
 rd_ready_o is low for up to two cycles after a swap, while events accepted before it are still written into the bank that is now held. jv_huff_build drives the read port through hist_rd_valid_o, hist_rd_ready_i, hist_rd_table_o, hist_rd_symbol_o and hist_rd_clear_o and takes the counts from hist_rd_count_valid_i and hist_rd_count_i. It reads the symbols of each table in ascending symbol value, one per cycle, always with the clear flag set. A start_i in the cycle of swap_i is allowed, because the builder issues its first read two cycles later and waits for rd_ready_o.
 
 The builder works on one table at a time in the order of jv_table_e. For each table it writes BITS to DHT indices 0 to 15 and then, for each symbol in ascending symbol value, the code table entry together with the symbol's HUFFVAL byte. The duration of a build does not depend on the counts. With rd_ready_o high throughout, done_o is high 17,055 cycles after the cycle of start_i, and each AC table takes 6,559 of them, as measured by the huff suite under ``make test``.
+
+Link-mode ports
+---------------
+
+The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pack, jv_regs and jv_huff by the ports below. jv_md streams each MB's source to jv_intra, which runs the intra chain on the shared transform, and jv_md writes the chosen reconstruction to jv_intra's line buffers and into a reconstruction slot of jv_recw.
+
+.. list-table:: jv_xfm, link additions
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - in_row_i
+     - in
+     - [7:0][RESID_W-1:0]
+     - signed samples, level-shifted by the caller in the JPEG mode and for the fallback, residuals otherwise
+   * - in_tag_i.inverse, in_tag_i.cand
+     - in
+     - logic, jv_cand_e
+     - dequantize and inverse-transform the block as well, candidate carried to both outputs
+   * - inv_valid_o, inv_row_o, inv_y_o, inv_tag_o
+     - out
+     - logic, [7:0][INV_W-1:0], [2:0], jv_xfm_tag_t
+     - rows y = 0 to 7 of r (specification, section "Dequantization and inverse transform") in eight consecutive cycles at a fixed latency after the block's last quantized column, element x is column x
+   * - qcol_rd_en_o, qcol_rd_table_o, qcol_rd_col_o, qcol_rd_data_i
+     - 
+     - logic, logic, [2:0], [7:0][Q_W-1:0]
+     - quantization entries of column u in the shadowed bank from jv_regs, latency 1, element v is entry k = 8v + u
+
+.. list-table:: jv_intra
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - desc_i, frame_begin_i
+     - in
+     - 
+     - from jv_regs
+   * - mb_valid_i, mb_ready_o
+     - in, out
+     - logic
+     - start of an MB, ready once the previous MB's commit is written
+   * - mb_x_i, mb_y_i, mb_top_i, mb_left_i, mb_run_i
+     - in
+     - [MCU_W-1:0], [MCU_W-1:0], logic, logic, logic
+     - MB position, availability of the MB above (not the first row of its slice) and to the left (column above 0), and whether to run the intra candidate (clear for a fill MB)
+   * - src_valid_i, src_beat_i, src_data_i
+     - in
+     - logic, [4:0], [127:0]
+     - the MB's 24 source beats in record layout, after the MB's start, one per cycle at most
+   * - res_valid_o, res_ready_i, res_row_o, res_tag_o
+     - out, in, out, out
+     - logic, logic, [7:0][RESID_W-1:0], jv_xfm_tag_t
+     - residual rows of the intra candidate for jv_xfm, eight per block in row order, blocks Y0 to Cr, tag.cand CAND_INTRA and tag.inverse set
+   * - mode_valid_o, mode_block_o, mode_o
+     - out
+     - logic, [1:0], jv_intra_mode_e
+     - chosen mode of each luma block, before its first residual row
+   * - inv_valid_i, inv_row_i, inv_y_i, inv_tag_i
+     - in
+     - 
+     - jv_xfm's inverse rows, jv_intra takes those with tag.cand CAND_INTRA
+   * - rec_valid_o, rec_row_o, rec_y_o, rec_block_o
+     - out
+     - logic, [7:0][PIX_W-1:0], [2:0], [2:0]
+     - reconstructed rows of the intra candidate, one per inverse row
+   * - done_o
+     - out
+     - logic
+     - pulse, the last reconstructed row of the MB's intra candidate has been sent
+   * - cm_valid_i, cm_beat_i, cm_data_i
+     - in
+     - logic, [4:0], [127:0]
+     - the chosen reconstruction of the MB in record layout, 24 beats in order, for every MB that was started, one per cycle at most
+
+.. list-table:: jv_recw
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - desc_i
+     - in
+     - jv_desc_t
+     - buffer bases, stride and chroma offset of the open frame
+   * - rs_wr_en_i, rs_wr_slot_i, rs_wr_beat_i, rs_wr_data_i
+     - in
+     - logic, logic, [4:0], [127:0]
+     - reconstruction slot write from jv_md, beats 0 to 23 in record layout
+   * - rs_free_o
+     - out
+     - [1:0]
+     - reconstruction slots free for writing
+   * - rs_commit_valid_i, rs_commit_ready_o, rs_commit_i
+     - in, out, in
+     - logic, logic, jv_recon_info_t
+     - hand a written slot to the write master, slots in strict alternation from slot 0
+   * - axi_aw*, axi_w*, axi_b*
+     - 
+     - 
+     - the top-level write master
+   * - idle_o
+     - out
+     - logic
+     - no slot in hand and no burst without its response
+   * - ev_axi_err_o
+     - out
+     - logic
+     - pulse for each response other than OKAY
+
+.. list-table:: jv_md, link additions
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - intra ports
+     - 
+     - 
+     - the other side of jv_intra's mb_*, src_*, res_*, mode_*, rec_*, done_o and cm_* ports
+   * - xfm_inv_*
+     - in
+     - 
+     - jv_xfm's inverse rows
+   * - rs_wr_*, rs_free_i, rs_commit_*
+     - 
+     - 
+     - reconstruction slots of jv_recw
+   * - qt_min_ok_i
+     - in
+     - logic
+     - every entry of tables 0 and 1 of the shadowed bank is at least 2
+   * - ref_buf_o, intra_req_o
+     - out
+     - logic
+     - STATUS.REF_BUF and STATUS.INTRA_REQ for jv_regs
+
+.. list-table:: jv_regs, link additions
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - qcol_rd_*
+     - 
+     - 
+     - column read of quantization entries for jv_xfm
+   * - qt_min_ok_o
+     - out
+     - logic
+     - every entry of tables 0 and 1 of the bank in desc_o is at least 2
+   * - ref_buf_i, intra_req_i
+     - in
+     - logic
+     - status from jv_md
+   * - axi_b*
+     - 
+     - 
+     - removed, the B channel belongs to jv_recw
+
+.. list-table:: jv_huff, link additions
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - set_id_o
+     - out
+     - [SET_ID_W-1:0]
+     - identifier of the current set, valid from the cycle after frame_begin_i
+   * - set_changed_o
+     - out
+     - logic
+     - pulse in the cycle after a frame_begin_i that changed the current set
+
+jv_md's coefficient slot writes and jv_sym's symbol stream carry the link MB through jv_mcu_info_t (mb_type, mvd_x, mvd_y, modes). jv_pack keeps whether a link frame header has carried the current set, cleared by set_changed_o, and reads code lengths for the header through its look-up port.

@@ -27,7 +27,7 @@ module jv_md_feed
   localparam int unsigned ROW_W = 3;
   localparam int unsigned HALF_W = REC_DW / 2;
   localparam logic [ROW_W-1:0] LAST_ROW = 3'd7;
-  localparam logic [BEAT_W-1:0] CHROMA_BEATS = 5'd4;
+  localparam logic [BEAT_W-1:0] CHROMA_BEATS = BEAT_W'(4);
 
   // sample beat and half of one block row, an 8-sample-wide plane holds two rows per beat so each
   // of its beats is read twice
@@ -41,7 +41,7 @@ module jv_md_feed
     chroma_base = beats_per_mcu(chroma) - CHROMA_BEATS - CHROMA_BEATS;
     if (!block_is_chroma(chroma, block)) begin
       if (wide_luma) begin
-        beat = {1'b0, block[1], row};
+        beat = BEAT_W'({block[1], row});
         half = block[0];
       end else begin
         beat = BEAT_W'(row[2:1]);
@@ -136,7 +136,9 @@ module jv_md_feed
       read_tag_q <= '{
           block: block_q,
           chroma: block_is_chroma(chroma_i, block_q),
-          last_block: block_q == last_block
+          last_block: block_q == last_block,
+          inverse: 1'b0,
+          cand: CAND_JPEG
       };
     end
   end

@@ -553,7 +553,11 @@ module jv_md_guard
           first_in_row: row_start_q,
           last_in_row: last_in_row_q,
           last_in_slice: last_in_slice_q,
-          last_in_frame: last_in_frame_q
+          last_in_frame: last_in_frame_q,
+          mb_type: MB_FALLBACK,
+          mvd_x: '0,
+          mvd_y: '0,
+          modes: '{default: IM_DC}
       };
   assign slice_bits_valid_o = slice_done_q;
   assign slice_bits_o = slice_bits_q;

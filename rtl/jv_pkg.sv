@@ -35,7 +35,7 @@ package jv_pkg;
   localparam int unsigned FRAME_NUM_W = 16;
   localparam int unsigned MAX_BLOCKS = 6;
   localparam int unsigned BLK_W = 3;
-  localparam int unsigned BEAT_W = 5;
+  localparam int unsigned BEAT_W = 7;
 
   // samples and coefficients
   localparam int unsigned PIX_W = 8;
@@ -90,6 +90,53 @@ package jv_pkg;
   localparam int unsigned DHT_BASE_DC_CHROMA = DHT_DC_BYTES + DHT_AC_BYTES;
   localparam int unsigned DHT_BASE_AC_CHROMA = 2 * DHT_DC_BYTES + DHT_AC_BYTES;
 
+  // link mode macroblocks
+  localparam int unsigned MB_SIZE = 16;
+  localparam int unsigned MB_BLOCKS = 6;
+  localparam int unsigned LUMA_BLOCKS = 4;
+  localparam int unsigned PART_BEATS = 24;
+  localparam int unsigned PART_BEAT_W = 5;
+  localparam int unsigned LUMA_BEATS = 16;
+  localparam int unsigned LINK_BEATS = 3 * PART_BEATS;
+  localparam int unsigned MV_W = 16;
+  localparam int unsigned MVD_W = 10;
+  localparam int unsigned MVD_CAT_W = 4;
+  localparam int unsigned RESID_W = PIX_W + 1;
+  localparam int unsigned DEQ_W = 13;
+  localparam int unsigned INV_H_W = 20;
+  localparam int unsigned INV_W = 17;
+  localparam int unsigned INV_FIRST_SHIFT = 13;
+  localparam int unsigned INV_SECOND_SHIFT = 24;
+  localparam int unsigned SAD_W = 14;
+  localparam int unsigned SSD_W = 25;
+  localparam int unsigned COST_W = 32;
+  localparam int unsigned COST_SSD_SHIFT = 4;
+  localparam int unsigned LINK_QT_MIN = 2;
+  localparam int unsigned LINK_HEADER_BYTES = 8;
+  localparam int unsigned LINK_TRAILER_BYTES = 8;
+  localparam int unsigned LINK_OVERHEAD_BITS = 8 * (LINK_HEADER_BYTES + LINK_TRAILER_BYTES) + 7;
+  localparam int unsigned SET_ID_W = 8;
+  localparam logic [7:0] LINK_SYNC0 = 8'h4A;
+  localparam logic [7:0] LINK_SYNC1 = 8'h56;
+  localparam logic [7:0] LINK_KIND_HEADER = 8'h00;
+  localparam logic [7:0] LINK_KIND_SLICE = 8'h01;
+
+  // side table symbols
+  localparam logic [SYM_W-1:0] SIDE_TYPE_BASE = 8'd0;
+  localparam logic [SYM_W-1:0] SIDE_MODE_BASE = 8'd4;
+  localparam logic [SYM_W-1:0] SIDE_MVD_BASE = 8'd8;
+
+  // reference buffers and write bursts
+  localparam int unsigned REF_BASE_SHIFT = 8;
+  localparam int unsigned REF_STRIDE_LSB = 8;
+  localparam int unsigned REF_STRIDE_W = 32 - REF_STRIDE_LSB;
+  localparam int unsigned REF_CHROMA_LSB = 7;
+  localparam int unsigned REF_CHROMA_W = 32 - REF_CHROMA_LSB;
+  localparam int unsigned LUMA_TILE_SHIFT = 8;
+  localparam int unsigned CHROMA_TILE_SHIFT = 7;
+  localparam int unsigned CHROMA_TILE_BEATS = 8;
+  localparam int unsigned MAX_OUTSTANDING = 4;
+
   // budgets and counters
   localparam int unsigned BUDGET_W = 32;
   localparam int unsigned CNT_W = 32;
@@ -117,6 +164,10 @@ package jv_pkg;
   localparam logic [APB_AW-1:0] REG_EVENT = 12'h024;
   localparam logic [APB_AW-1:0] REG_IRQ_EN = 12'h028;
   localparam logic [APB_AW-1:0] REG_FRAME_NUM = 12'h02C;
+  localparam logic [APB_AW-1:0] REG_REF_BASE0 = 12'h030;
+  localparam logic [APB_AW-1:0] REG_REF_BASE1 = 12'h034;
+  localparam logic [APB_AW-1:0] REG_REF_STRIDE = 12'h038;
+  localparam logic [APB_AW-1:0] REG_REF_CHROMA = 12'h03C;
   localparam logic [APB_AW-1:0] REG_SLICE_BITS = 12'h080;
   localparam logic [APB_AW-1:0] REG_SLICE_BYTES = 12'h084;
   localparam logic [APB_AW-1:0] REG_SLICE_BYTES_MAX = 12'h088;
@@ -130,6 +181,8 @@ package jv_pkg;
   localparam int unsigned REFRESH_W = 8;
   localparam int unsigned RANGE_W = 8;
   localparam int unsigned VRANGE_VERTICAL_LSB = 16;
+  localparam int unsigned STATUS_REF_BUF_BIT = 6;
+  localparam int unsigned STATUS_INTRA_REQ_BIT = 7;
 
   typedef enum logic [0:0] {
     MODE_JPEG = 1'b0,
@@ -171,23 +224,50 @@ package jv_pkg;
   typedef logic [NUM_EVENTS-1:0] jv_event_t;
 
   typedef struct packed {
-    jv_mode_e               mode;
-    jv_chroma_e             chroma;
-    logic                   adapt_en;
-    logic                   qbank;
-    logic [DIM_W-1:0]       width;
-    logic [DIM_W-1:0]       height;
-    logic [MCU_W-1:0]       mcu_cols;
-    logic [MCU_W-1:0]       mcu_rows;
-    logic [MCU_W-1:0]       rows_per_slice;
-    logic [BUDGET_W-1:0]    budget;
-    logic [LAMBDA_W-1:0]    lambda;
-    logic [REFRESH_W-1:0]   refresh_w;
-    logic [RANGE_W-1:0]     hrange;
-    logic [RANGE_W-1:0]     vrange;
-    logic [FRAME_NUM_W-1:0] frame_num;
-    logic                   valid;
+    jv_mode_e                mode;
+    jv_chroma_e              chroma;
+    logic                    adapt_en;
+    logic                    qbank;
+    logic [DIM_W-1:0]        width;
+    logic [DIM_W-1:0]        height;
+    logic [MCU_W-1:0]        mcu_cols;
+    logic [MCU_W-1:0]        mcu_rows;
+    logic [MCU_W-1:0]        rows_per_slice;
+    logic [BUDGET_W-1:0]     budget;
+    logic [LAMBDA_W-1:0]     lambda;
+    logic [REFRESH_W-1:0]    refresh_w;
+    logic [RANGE_W-1:0]      hrange;
+    logic [RANGE_W-1:0]      vrange;
+    logic [FRAME_NUM_W-1:0]  frame_num;
+    logic [31:0]             ref_base0;
+    logic [31:0]             ref_base1;
+    logic [REF_STRIDE_W-1:0] ref_stride;
+    logic [REF_CHROMA_W-1:0] ref_chroma;
+    logic                    valid;
   } jv_desc_t;
+
+  // link macroblock types, in tie-break order
+  typedef enum logic [1:0] {
+    MB_SKIP     = 2'd0,
+    MB_INTER    = 2'd1,
+    MB_INTRA    = 2'd2,
+    MB_FALLBACK = 2'd3
+  } jv_mb_type_e;
+
+  typedef enum logic [1:0] {
+    IM_DC         = 2'd0,
+    IM_HORIZONTAL = 2'd1,
+    IM_VERTICAL   = 2'd2,
+    IM_GRADIENT   = 2'd3
+  } jv_intra_mode_e;
+
+  // candidates that pass through the transform
+  typedef enum logic [1:0] {
+    CAND_JPEG     = 2'd0,
+    CAND_INTER    = 2'd1,
+    CAND_INTRA    = 2'd2,
+    CAND_FALLBACK = 2'd3
+  } jv_cand_e;
 
   // record header beat
   typedef struct packed {
@@ -227,19 +307,34 @@ package jv_pkg;
   } jv_mcu_kind_e;
 
   typedef struct packed {
-    jv_mcu_kind_e kind;
-    logic         slot;
-    logic         first_in_row;
-    logic         last_in_row;
-    logic         last_in_slice;
-    logic         last_in_frame;
+    jv_mcu_kind_e                     kind;
+    logic                             slot;
+    logic                             first_in_row;
+    logic                             last_in_row;
+    logic                             last_in_slice;
+    logic                             last_in_frame;
+    jv_mb_type_e                      mb_type;
+    logic signed [MVD_W-1:0]          mvd_x;
+    logic signed [MVD_W-1:0]          mvd_y;
+    jv_intra_mode_e [LUMA_BLOCKS-1:0] modes;
   } jv_mcu_info_t;
+
+  // reconstruction slot handed from jv_md to jv_recw
+  typedef struct packed {
+    logic             slot;
+    logic             buffer;
+    logic [MCU_W-1:0] mb_x;
+    logic [MCU_W-1:0] mb_y;
+    logic             last_in_frame;
+  } jv_recon_info_t;
 
   // transform tag, carried through jv_xfm unchanged
   typedef struct packed {
     logic [BLK_W-1:0] block;
     logic             chroma;
     logic             last_block;
+    logic             inverse;
+    jv_cand_e         cand;
   } jv_xfm_tag_t;
 
   // symbol stream from jv_sym to jv_pack
@@ -297,11 +392,22 @@ package jv_pkg;
   function automatic logic [BEAT_W-1:0] beats_per_mcu(jv_chroma_e cf);
     logic [BEAT_W-1:0] beats;
     unique case (cf)
-      CF_GRAY: beats = 5'd4;
-      CF_420:  beats = 5'd24;
-      CF_422:  beats = 5'd16;
-      default: beats = 5'd12;
+      CF_GRAY: beats = BEAT_W'(4);
+      CF_420:  beats = BEAT_W'(24);
+      CF_422:  beats = BEAT_W'(16);
+      default: beats = BEAT_W'(12);
     endcase
+    return beats;
+  endfunction
+
+  // sample beats of a record in the frame's mode
+  function automatic logic [BEAT_W-1:0] beats_per_record(jv_mode_e mode, jv_chroma_e cf);
+    logic [BEAT_W-1:0] beats;
+    if (mode == MODE_LINK) begin
+      beats = BEAT_W'(LINK_BEATS);
+    end else begin
+      beats = beats_per_mcu(cf);
+    end
     return beats;
   endfunction
 
