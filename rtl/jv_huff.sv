@@ -50,11 +50,13 @@ module jv_huff
     output logic [3:0][7:0] dht_count_o,
 
     // status
-    output jv_set_e             cur_set_o,
-    output logic                set_pending_o,
-    output logic                build_cycles_valid_o,
-    output logic    [CNT_W-1:0] build_cycles_o,
-    output logic                ev_build_done_o
+    output jv_set_e                cur_set_o,
+    output logic    [SET_ID_W-1:0] set_id_o,
+    output logic                   set_changed_o,
+    output logic                   set_pending_o,
+    output logic                   build_cycles_valid_o,
+    output logic    [   CNT_W-1:0] build_cycles_o,
+    output logic                   ev_build_done_o
 );
 
   // set control
@@ -109,6 +111,37 @@ module jv_huff
       end
     end
   end
+
+  // set identifiers, 0 for the default set and 1 to 255 for built sets in turn
+  logic [SET_ID_W-1:0] set_id_q;
+  logic [SET_ID_W-1:0] last_id_q;
+  logic [SET_ID_W-1:0] next_id;
+  logic set_changed_q;
+  logic to_default;
+  logic to_built;
+
+  assign to_default = frame_begin_i && (perr_seen_q || parity_err_i);
+  assign to_built = frame_begin_i && !to_default && desc_i.adapt_en && pending_q;
+  assign next_id = &last_id_q ? SET_ID_W'(1) : last_id_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_id_q <= '0;
+      last_id_q <= '0;
+      set_changed_q <= 1'b0;
+    end else begin
+      set_changed_q <= (to_default && cur_set_q != SET_DEFAULT) || to_built;
+      if (to_default) begin
+        set_id_q <= '0;
+      end else if (to_built) begin
+        set_id_q  <= next_id;
+        last_id_q <= next_id;
+      end
+    end
+  end
+
+  assign set_id_o = set_id_q;
+  assign set_changed_o = set_changed_q;
 
   // build control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,5 +336,6 @@ module jv_huff
   `JV_ASSERT(code_symbol_a, !code_wr_valid || wr_hit)
   `JV_ASSERT(write_busy_a, !(code_wr_valid || dht_wr_valid) || busy_q)
   `JV_ASSERT(begin_idle_a, !frame_begin_i || !busy_q)
+  `JV_ASSERT(set_id_default_a, (set_id_q == '0) == (cur_set_q == SET_DEFAULT))
 
 endmodule

@@ -80,7 +80,7 @@ module jv_mbuf
         last_row_q <= desc_i.mcu_rows - 1'b1;
         slice_rows_q <= desc_i.rows_per_slice < desc_i.mcu_rows ?
             desc_i.rows_per_slice : desc_i.mcu_rows;
-        last_beat_q <= beats_per_mcu(desc_i.chroma) - 1'b1;
+        last_beat_q <= beats_per_record(desc_i.mode, desc_i.chroma) - 1'b1;
       end
       if (geometry_q) begin
         last_slice_row_q <= slice_rows_q - 1'b1;

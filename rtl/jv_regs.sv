@@ -23,9 +23,6 @@ module jv_regs
     input  logic      [   LOSS_FW-1:0]            loss_frame_i,
     input  logic      [   LOSS_SW-1:0]            loss_slice_i,
     input  logic                                  loss_header_i,
-    input  logic                                  axi_bvalid_i,
-    output logic                                  axi_bready_o,
-    input  logic      [AXI_RESP_W-1:0]            axi_bresp_i,
     output logic                                  irq_o,
     output logic                                  init_done_o,
     output logic                                  sweep_valid_o,
@@ -42,6 +39,13 @@ module jv_regs
     input  logic                                  qt_rd_table_i,
     input  logic      [COEF_IDX_W-1:0]            qt_rd_index_i,
     output logic      [       Q_W-1:0]            qt_rd_data_o,
+    input  logic                                  qcol_rd_en_i,
+    input  logic                                  qcol_rd_table_i,
+    input  logic      [      UV_W-1:0]            qcol_rd_col_i,
+    output logic      [           7:0][  Q_W-1:0] qcol_rd_data_o,
+    output logic                                  qt_min_ok_o,
+    input  logic                                  ref_buf_i,
+    input  logic                                  intra_req_i,
     input  jv_event_t                             event_i,
     input  logic                                  slice_bits_valid_i,
     input  logic      [  RESULT_W-1:0]            slice_bits_i,
@@ -144,6 +148,10 @@ module jv_regs
   logic [REFRESH_W-1:0] refresh_q;
   logic [RANGE_W-1:0] hrange_q;
   logic [RANGE_W-1:0] vrange_q;
+  logic [31:0] ref_base0_q;
+  logic [31:0] ref_base1_q;
+  logic [REF_STRIDE_W-1:0] ref_stride_q;
+  logic [REF_CHROMA_W-1:0] ref_chroma_q;
   jv_event_t event_q;
   jv_event_t irq_en_q;
   jv_desc_t desc_q;
@@ -174,10 +182,16 @@ module jv_regs
         read_data[VRANGE_VERTICAL_LSB+:RANGE_W] = vrange_q;
       end
       REG_STATUS:
-      read_data = APB_DW'({cur_set_i, set_pending_i, build_busy_i, frame_open_i, init_ready});
+      read_data = APB_DW'({
+        intra_req_i, ref_buf_i, cur_set_i, set_pending_i, build_busy_i, frame_open_i, init_ready
+      });
       REG_EVENT: read_data = APB_DW'(event_q);
       REG_IRQ_EN: read_data = APB_DW'(irq_en_q);
       REG_FRAME_NUM: read_data = APB_DW'(desc_q.frame_num);
+      REG_REF_BASE0: read_data = ref_base0_q;
+      REG_REF_BASE1: read_data = ref_base1_q;
+      REG_REF_STRIDE: read_data = {ref_stride_q, REF_STRIDE_LSB'(0)};
+      REG_REF_CHROMA: read_data = {ref_chroma_q, REF_CHROMA_LSB'(0)};
       REG_SLICE_BITS: read_data = slice_bits_q;
       REG_SLICE_BYTES: read_data = slice_bytes_q;
       REG_SLICE_BYTES_MAX: read_data = slice_bytes_max_q;
@@ -273,24 +287,29 @@ module jv_regs
   end
 
   jv_regs_qt u_qt (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .wr_en_i       (qt_wr_en),
-      .wr_index_i    (qt_wr_index),
-      .wr_q_i        (qt_wr_q),
-      .wr_rcp_i      (qt_wr_rcp),
-      .apb_rd_en_i   (waiting && !apb_pwrite_i && is_qt),
-      .apb_rd_index_i(qt_index),
-      .apb_rd_data_o (qt_apb_data),
-      .bank_i        (desc_q.qbank),
-      .qt_rd_en_i    (qt_rd_en_i),
-      .qt_rd_table_i (qt_rd_table_i),
-      .qt_rd_index_i (qt_rd_index_i),
-      .qt_rd_data_o  (qt_rd_data_o),
-      .rcp_rd_en_i   (rcp_rd_en_i),
-      .rcp_rd_table_i(rcp_rd_table_i),
-      .rcp_rd_col_i  (rcp_rd_col_i),
-      .rcp_rd_data_o (rcp_rd_data_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_en_i        (qt_wr_en),
+      .wr_index_i     (qt_wr_index),
+      .wr_q_i         (qt_wr_q),
+      .wr_rcp_i       (qt_wr_rcp),
+      .apb_rd_en_i    (waiting && !apb_pwrite_i && is_qt),
+      .apb_rd_index_i (qt_index),
+      .apb_rd_data_o  (qt_apb_data),
+      .bank_i         (desc_q.qbank),
+      .qt_rd_en_i     (qt_rd_en_i),
+      .qt_rd_table_i  (qt_rd_table_i),
+      .qt_rd_index_i  (qt_rd_index_i),
+      .qt_rd_data_o   (qt_rd_data_o),
+      .qcol_rd_en_i   (qcol_rd_en_i),
+      .qcol_rd_table_i(qcol_rd_table_i),
+      .qcol_rd_col_i  (qcol_rd_col_i),
+      .qcol_rd_data_o (qcol_rd_data_o),
+      .min_ok_o       (qt_min_ok_o),
+      .rcp_rd_en_i    (rcp_rd_en_i),
+      .rcp_rd_table_i (rcp_rd_table_i),
+      .rcp_rd_col_i   (rcp_rd_col_i),
+      .rcp_rd_data_o  (rcp_rd_data_o)
   );
 
   // a read issued during the sweep returns the value the sweep leaves behind,
@@ -333,6 +352,10 @@ module jv_regs
       refresh_q <= '0;
       hrange_q <= '0;
       vrange_q <= '0;
+      ref_base0_q <= '0;
+      ref_base1_q <= '0;
+      ref_stride_q <= '0;
+      ref_chroma_q <= '0;
       irq_en_q <= '0;
     end else if (write_ok) begin
       unique case (apb_paddr_i)
@@ -350,25 +373,25 @@ module jv_regs
           vrange_q <= apb_pwdata_i[VRANGE_VERTICAL_LSB+:RANGE_W];
         end
         REG_IRQ_EN: irq_en_q <= apb_pwdata_i[NUM_EVENTS-1:0];
+        REG_REF_BASE0: ref_base0_q <= apb_pwdata_i;
+        REG_REF_BASE1: ref_base1_q <= apb_pwdata_i;
+        REG_REF_STRIDE: ref_stride_q <= apb_pwdata_i[APB_DW-1:REF_STRIDE_LSB];
+        REG_REF_CHROMA: ref_chroma_q <= apb_pwdata_i[APB_DW-1:REF_CHROMA_LSB];
         default: ;
       endcase
     end
   end
 
-  // events, loss reports and write responses
+  // events and loss reports
   logic loss_fire;
-  logic axi_error;
   jv_event_t events;
 
   assign loss_ready_o = init_done_o;
-  assign axi_bready_o = init_done_o;
   assign loss_fire = loss_valid_i && loss_ready_o;
-  assign axi_error = axi_bvalid_i && axi_bready_o && axi_bresp_i != AXI_RESP_OKAY;
 
   always_comb begin
     events = event_i;
     events[EV_LOSS] = event_i[EV_LOSS] || loss_fire;
-    events[EV_AXI_ERR] = event_i[EV_AXI_ERR] || axi_error;
   end
 
   logic irq_q;
@@ -468,6 +491,10 @@ module jv_regs
     desc_d.hrange = hrange_q;
     desc_d.vrange = vrange_q;
     desc_d.frame_num = next_frame_q;
+    desc_d.ref_base0 = ref_base0_q;
+    desc_d.ref_base1 = ref_base1_q;
+    desc_d.ref_stride = ref_stride_q;
+    desc_d.ref_chroma = ref_chroma_q;
     desc_d.valid = 1'b1;
   end
 
@@ -497,7 +524,6 @@ module jv_regs
   `JV_ASSERT_NEVER(ready_idle_a, apb_pready_o && !access)
   `JV_ASSERT_NEVER(sweep_commit_a, sweep_active_q && qt_commit)
   `JV_ASSERT_HS(loss_hs_a, loss_valid_i, loss_ready_o, {loss_frame_i, loss_slice_i, loss_header_i})
-  `JV_ASSERT_HS(bresp_hs_a, axi_bvalid_i, axi_bready_o, axi_bresp_i)
   `JV_ASSERT_KNOWN(pready_known_a, apb_pready_o)
   `JV_ASSERT_KNOWN(irq_known_a, irq_o)
 

@@ -20,7 +20,12 @@ module jv_regs_qt
     input  logic                             rcp_rd_en_i,
     input  logic                             rcp_rd_table_i,
     input  logic [      UV_W-1:0]            rcp_rd_col_i,
-    output logic [           7:0][RCP_W-1:0] rcp_rd_data_o
+    output logic [           7:0][RCP_W-1:0] rcp_rd_data_o,
+    input  logic                             qcol_rd_en_i,
+    input  logic                             qcol_rd_table_i,
+    input  logic [      UV_W-1:0]            qcol_rd_col_i,
+    output logic [           7:0][  Q_W-1:0] qcol_rd_data_o,
+    output logic                             min_ok_o
 );
 
   localparam int unsigned QT_DEPTH = 2 ** QT_IDX_W;
@@ -78,6 +83,46 @@ module jv_regs_qt
         .rd_data_o(rcp_rd_data_o[v])
     );
   end
+
+  // entries by column for the dequantizer
+  logic [COL_AW-1:0] qcol_rd_column;
+
+  assign qcol_rd_column = {bank_i, qcol_rd_table_i, qcol_rd_col_i};
+
+  for (genvar v = 0; v < 8; v++) begin : g_q_row
+    jv_ram_1r1w #(
+        .DEPTH(COL_DEPTH),
+        .WIDTH(Q_W)
+    ) u_q_column (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en_i && wr_row == UV_W'(v)),
+        .wr_addr_i(wr_column),
+        .wr_data_i(wr_q_i),
+        .rd_en_i  (qcol_rd_en_i),
+        .rd_addr_i(qcol_rd_column),
+        .rd_data_o(qcol_rd_data_o[v])
+    );
+  end
+
+  // entries below the link-mode minimum, per bank
+  localparam int unsigned BANK_ENTRIES = QT_DEPTH / 2;
+
+  logic [1:0][BANK_ENTRIES-1:0] low_q;
+  logic min_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q <= '1;
+      min_ok_q <= 1'b0;
+    end else begin
+      if (wr_en_i) begin
+        low_q[wr_index_i[QT_IDX_W-1]][wr_index_i[QT_IDX_W-2:0]] <= wr_q_i < Q_W'(LINK_QT_MIN);
+      end
+      min_ok_q <= low_q[bank_i] == '0;
+    end
+  end
+
+  assign min_ok_o = min_ok_q;
 
   // checks
   `JV_ASSERT_KNOWN(wr_en_known_a, wr_en_i)

@@ -169,6 +169,10 @@ module jv_venc
   logic         [DHT_BYTE_W-1:0]                dht_rd_data;
   logic         [DHT_TABLES-1:0][DHT_IDX_W-1:0] dht_count;
   logic                                         ev_build_done;
+  logic         [  SET_ID_W-1:0]                set_id;
+  logic                                         set_changed;
+  logic         [           7:0][      Q_W-1:0] qcol_rd_data;
+  logic                                         qt_min_ok;
 
   // packer
   logic                                         pk_mcu_done;
@@ -195,6 +199,7 @@ module jv_venc
     events[EV_FALLBACK]   = ev_fallback;
     events[EV_FRAME_DONE] = ev_frame_done;
     events[EV_BUILD_DONE] = ev_build_done;
+    events[EV_AXI_ERR]    = axi_bvalid_i && axi_bready_o && axi_bresp_i != AXI_RESP_OKAY;
   end
 
   jv_regs u_regs (
@@ -215,9 +220,6 @@ module jv_venc
       .loss_frame_i        (loss_frame_i),
       .loss_slice_i        (loss_slice_i),
       .loss_header_i       (loss_header_i),
-      .axi_bvalid_i        (axi_bvalid_i),
-      .axi_bready_o        (axi_bready_o),
-      .axi_bresp_i         (axi_bresp_i),
       .irq_o               (irq_o),
       .init_done_o         (init_done),
       .sweep_valid_o       (sweep_valid),
@@ -234,6 +236,13 @@ module jv_venc
       .qt_rd_table_i       (qt_rd_table),
       .qt_rd_index_i       (qt_rd_index),
       .qt_rd_data_o        (qt_rd_data),
+      .qcol_rd_en_i        (1'b0),
+      .qcol_rd_table_i     (1'b0),
+      .qcol_rd_col_i       ('0),
+      .qcol_rd_data_o      (qcol_rd_data),
+      .qt_min_ok_o         (qt_min_ok),
+      .ref_buf_i           (1'b0),
+      .intra_req_i         (1'b1),
       .event_i             (events),
       .slice_bits_valid_i  (slice_bits_valid),
       .slice_bits_i        (slice_bits),
@@ -404,6 +413,8 @@ module jv_venc
       .dht_rd_data_o       (dht_rd_data),
       .dht_count_o         (dht_count),
       .cur_set_o           (cur_set),
+      .set_id_o            (set_id),
+      .set_changed_o       (set_changed),
       .set_pending_o       (set_pending),
       .build_cycles_valid_o(build_cycles_valid),
       .build_cycles_o      (build_cycles),
@@ -470,7 +481,9 @@ module jv_venc
 
   // ready and id inputs of the idle write master are not needed
   logic unused_axi;
-  assign unused_axi = ^{axi_awready_i, axi_wready_i, axi_bid_i};
+  assign unused_axi = ^{axi_awready_i, axi_wready_i, axi_bid_i, set_id, set_changed, qcol_rd_data,
+                        qt_min_ok};
+  assign axi_bready_o = init_done;
 
   `JV_ASSERT_HS(rec_in_hs_a, rec_tvalid_i, rec_tready_o, {rec_tdata_i, rec_tlast_i})
   `JV_ASSERT_HS(bs_out_hs_a, bs_tvalid_o, bs_tready_i, {bs_tdata_o, bs_tkeep_o, bs_tlast_o,

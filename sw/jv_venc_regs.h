@@ -16,6 +16,10 @@
 #define JV_REG_EVENT           0x024u
 #define JV_REG_IRQ_EN          0x028u
 #define JV_REG_FRAME_NUM       0x02Cu
+#define JV_REG_REF_BASE0       0x030u
+#define JV_REG_REF_BASE1       0x034u
+#define JV_REG_REF_STRIDE      0x038u
+#define JV_REG_REF_CHROMA      0x03Cu
 #define JV_REG_CNT(event)      (0x040u + 4u * (uint32_t)(event))
 #define JV_REG_SLICE_BITS      0x080u
 #define JV_REG_SLICE_BYTES     0x084u
@@ -60,6 +64,13 @@
 #define JV_CUR_SET_DEFAULT     0u
 #define JV_CUR_SET_HALF0       1u
 #define JV_CUR_SET_HALF1       2u
+#define JV_STATUS_REF_BUF      (1u << 6)
+#define JV_STATUS_INTRA_REQ    (1u << 7)
+
+/* reference buffer fields: base in units of 256 bytes, stride of 256, chroma offset of 128 */
+#define JV_REF_BASE(address)   ((uint32_t)((address) >> 8))
+#define JV_REF_STRIDE_MASK     0xFFFFFF00u
+#define JV_REF_CHROMA_MASK     0xFFFFFF80u
 
 /* EVENT, IRQ_EN and counter index */
 enum jv_event {
