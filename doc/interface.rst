@@ -768,7 +768,7 @@ Events and interrupt
      - AXI_ERR
      - a write response other than OKAY was accepted
 
-An EVENT bit and its counter change at the same edge, and the counter counts one per cycle in which the event occurs. LOSS and AXI_ERR are set at the edge that transfers the report or response. SHORT_REC and LONG_REC found at a sample beat are set one edge after the edge that accepts that beat. FRAME_DONE is set two edges after the edge that transfers the frame's last beat, at the same edge at which STATUS.FRAME_OPEN falls. REJECT is set at the edge at which STATUS.FRAME_OPEN falls for the rejected frame, and BUILD_DONE at the edge at which STATUS.BUILD_BUSY falls. The other events arise inside the block, and their timing at the ports is not specified. ``irq_o`` follows EVENT and IRQ_EN one edge later.
+An EVENT bit and its counter change at the same edge, and the counter counts one per cycle in which the event occurs. LOSS and AXI_ERR are set at the edge that transfers the report or response. SHORT_REC and LONG_REC found at a sample beat are set one edge after the edge that accepts that beat. FRAME_DONE is set two edges after the edge that transfers the frame's last beat, or for a link frame after the later of that edge and the edge that accepts the frame's last write response, at the same edge at which STATUS.FRAME_OPEN falls. REJECT is set at the edge at which STATUS.FRAME_OPEN falls for the rejected frame, and BUILD_DONE at the edge at which STATUS.BUILD_BUSY falls. The other events arise inside the block, and their timing at the ports is not specified. ``irq_o`` follows EVENT and IRQ_EN one edge later.
 
 Requests that meet
 ------------------
