@@ -704,7 +704,7 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
    * - STATUS
      - 7
      - INTRA_REQ
-     - the next accepted link frame will be coded as an intra frame
+     - an intra frame is requested, from reset and from a link frame ended by a parity error, until a link frame is accepted and coded as an intra frame
    * - REF_STRIDE
      - 31:8
      - STRIDE

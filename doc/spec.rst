@@ -35,7 +35,7 @@ jv_mbuf accepts records and starts frames as given in "Joist-VENC interface", se
 
 The MCU of a frame is 8x8 luma samples for grayscale and 4:4:4, 16x8 for 4:2:2 and 16x16 for 4:2:0. The frame has ceil(WIDTH / MCU width) MCU columns and ceil(HEIGHT / MCU height) MCU rows. A slice is SLICE.ROWS MCU rows, and the last slice of a frame holds the rows that remain. The restart interval is one MCU row, so a restart marker follows every row but the last, and the DC predictors of all components are reset to 0 at the start of every row.
 
-A frame is rejected at frame start when MODE is the link mode, which this release does not contain, when WIDTH or HEIGHT is 0 or above 4096 or 2176, when SLICE.ROWS is 0, or when the budget check in section "Rate guard" fails. A rejected frame raises EVENT.REJECT, emits nothing, and its records are accepted and discarded with EVENT.EXTRA_REC until the next start-of-frame record.
+A JPEG frame is rejected at frame start when WIDTH or HEIGHT is 0 or above 4096 or 2176, when SLICE.ROWS is 0, or when the budget check in section "Rate guard" fails. A link frame is rejected as given in section "Link mode", subsection "Frame-start check". A rejected frame raises EVENT.REJECT, emits nothing, and its records are accepted and discarded with EVENT.EXTRA_REC until the next start-of-frame record.
 
 Transform and quantization
 --------------------------
@@ -147,8 +147,8 @@ The link mode codes 4:2:0 frames predictively for a receiver that keeps its own 
 Rules across frames
 ~~~~~~~~~~~~~~~~~~~
 
-* After reset, and whenever a link frame's WIDTH or HEIGHT differs from those of the last accepted link frame, an intra frame is required. The request clears only when a link frame has been accepted and coded as an intra frame. In an intra frame every MB is coded as intra or fallback.
-* Rejection is decided first at a link frame start. Pending invalid rows and a forced-intra request are cleared, the reference buffer changes, and the refresh band and its records advance, only for an accepted frame.
+* An intra frame is requested after reset and after a link frame ended by a parity error. The request clears only when a link frame has been accepted and coded as an intra frame. A link frame whose WIDTH or HEIGHT differs from those of the last accepted link frame is coded as an intra frame as well. In an intra frame every MB is coded as intra or fallback.
+* Rejection is decided first at a link frame start. Pending invalid rows and the intra request are cleared, and the reference buffer changes, only for an accepted frame. A rejected link frame neither becomes the last accepted size nor raises the request.
 * Rows per slice and the vertical vector range of the current frame and of the four frames before it are kept, so a loss report is mapped to rows with the values of the frame it names and widened for each elapsed frame with that frame's range.
 * JPEG frames between link frames leave the reference, the reference buffer and the intra request unchanged.
 
@@ -267,7 +267,7 @@ The candidates are skip, inter, intra and fallback. Skip and inter are not candi
 
 an unsigned 32-bit value, because D is below 2^25, b is below 2^14 and LAMBDA is 16 bits wide. LAMBDA is in units of 1/16 of a squared sample per bit.
 
-The guard of section "Rate guard" applies with exact figures. For a link slice B = BUDGET - 135, U is the sum of b over the slice's MBs already decided, n is the number of MBs left in the slice including this one, and F is that of the slice's set. If B - U < n F the MB is a fallback. Otherwise a candidate is allowed when U + b + (n - 1) F <= B, which the fallback always is. The MB takes the allowed candidate with the smallest J, and of equal costs the one with the smaller type value. EVENT.FALLBACK is raised for an MB that is a fallback because B - U < n F or because the intra candidate was not allowed. A fill MB is coded whatever the guard says, and its bits enter U. SLICE_BITS reports the sum of b over the slice.
+The guard of section "Rate guard" applies with exact figures. For a link slice B = BUDGET - 135, U is the sum of b over the slice's MBs already decided, n is the number of MBs left in the slice including this one, and F is that of the slice's set. If B - U < n F the MB is a fallback. Otherwise a candidate is allowed when U + b + (n - 1) F <= B, which the fallback always is. The MB takes the allowed candidate with the smallest J, and of equal costs the one with the smaller type value. EVENT.FALLBACK is raised for every fallback MB, other than a fill MB, whose intra candidate the guard did not allow. Because the frame-start check admits B >= n F for the first MB and every later decision keeps B - U >= (n - 1) F, the forced case does not arise in an accepted frame, and a budget at the limit leaves only candidates of at most F bits. A fill MB is coded whatever the guard says, and its bits enter U. SLICE_BITS reports the sum of b over the slice.
 
 Macroblock syntax
 ~~~~~~~~~~~~~~~~~
@@ -317,7 +317,7 @@ Every accepted link frame leaves as one frame-header packet followed by one pack
    * - 3 to 4
      - frame number, the value of FRAME_NUM for the frame
    * - 5 to 8
-     - WIDTH, HEIGHT
+     - WIDTH, then HEIGHT, 16 bits each
    * - 9 to 10
      - SLICE.ROWS
    * - 11 to 138
@@ -347,11 +347,11 @@ Every accepted link frame leaves as one frame-header packet followed by one pack
    * - 8 onwards
      - the slice's MBs in raster order, padded with one bits to a byte boundary
    * - last 8
-     - the number of MB data bytes as a 32-bit value, then the CRC
+     - the number of bytes from byte 8 up to the length field, the padded last byte included, as a 32-bit value, then the CRC
 
 The length and the CRC close the packet rather than open it, because the packet is sent while it is coded and is never held whole in the block. There is no byte stuffing and no marker inside a link packet.
 
-The table-set identifier is 0 for the built-in default set. Each built set that becomes current takes the next value from 1 to 255, wrapping from 255 to 1, counted from reset. A frame header carries the code lengths when no link frame header has carried a set since reset, or when the current set has changed since the last link frame header that carried one. A decoder rebuilds the codes from the lengths as in steps 5 and 6 of section "Huffman tables".
+The table-set identifier is 0 for the built-in default set. Each built set that becomes current takes the next value from 1 to 255, wrapping from 255 to 1, counted from reset over frames of either mode, and the count continues after a parity error has made the default set current. A frame header carries the code lengths when no link frame header has carried a set since reset, or when the current set has changed since the last link frame header that carried one. A decoder rebuilds the codes from the lengths as in steps 5 and 6 of section "Huffman tables".
 
 Reference frame in memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-"""Bit-exact forward DCT and quantizer of the specification, section "Transform and quantization"."""
+"""Bit-exact forward DCT, quantizer and link-mode inverse transform of the specification."""
 
 import functools
 import math
@@ -11,6 +11,8 @@ COL_SHIFT = 20
 F_FRAC = 8
 RCP_SHIFT = 20
 QUANT_SHIFT = RCP_SHIFT + F_FRAC
+INV_FIRST_SHIFT = 13
+INV_SECOND_SHIFT = 24
 
 # natural index of each zigzag position (T.81 figure A.6)
 ZIGZAG = (
@@ -60,7 +62,16 @@ def fdct_int_blocks(blocks):
         raise ValueError("blocks must be 8x8")
     if samples.min(initial=0) < 0 or samples.max(initial=0) > 255:
         raise ValueError("samples outside 0 to 255")
-    shifted = samples - 128
+    return fdct_signed_blocks(samples - 128)
+
+
+def fdct_signed_blocks(blocks):
+    """Integer DCT of signed samples (..., 8, 8), level-shifted samples or link residuals, F[v][u]."""
+    shifted = np.asarray(blocks, dtype=np.int64)
+    if shifted.shape[-2:] != (8, 8):
+        raise ValueError("blocks must be 8x8")
+    if shifted.min(initial=0) < -255 or shifted.max(initial=0) > 255:
+        raise ValueError("signed samples outside -255 to 255")
 
     # row pass, A[y][u]
     rows = (shifted @ K.T + (1 << (ROW_SHIFT - 1))) >> ROW_SHIFT
@@ -69,9 +80,31 @@ def fdct_int_blocks(blocks):
     return (K @ rows + (1 << (COL_SHIFT - 1))) >> COL_SHIFT
 
 
+def dequantize_blocks(quantized, qtable):
+    """G(k) = q(k) Q(k) for blocks (..., 8, 8) and a 64-entry table in natural order."""
+    return np.asarray(quantized, dtype=np.int64) * table_array(table_key(qtable))
+
+
+def idct_int_blocks(coefficients):
+    """Inverse transform of the link mode: G[v][u] (..., 8, 8) to the residual r[y][x]."""
+    values = np.asarray(coefficients, dtype=np.int64)
+
+    # first pass, H[y][u] = sum over v of K[v][y] G[v][u]
+    first = (K.T @ values + (1 << (INV_FIRST_SHIFT - 1))) >> INV_FIRST_SHIFT
+
+    # second pass, r[y][x] = sum over u of H[y][u] K[u][x]
+    return (first @ K + (1 << (INV_SECOND_SHIFT - 1))) >> INV_SECOND_SHIFT
+
+
 def fdct_int(block8x8):
     """Integer DCT of one 8x8 block, F[v][u] as a nested list of ints."""
     return fdct_int_blocks(np.asarray(block8x8)).tolist()
+
+
+def table_key(qtable):
+    if isinstance(qtable, tuple) and len(qtable) == 64:
+        return qtable
+    return tuple(int(entry) for entry in np.asarray(qtable).reshape(64))
 
 
 @functools.lru_cache(maxsize=64)
@@ -79,9 +112,14 @@ def reciprocals(qtable):
     return np.array([rcp(int(entry)) for entry in qtable], dtype=np.int64).reshape(8, 8)
 
 
+@functools.lru_cache(maxsize=64)
+def table_array(qtable):
+    return np.array(qtable, dtype=np.int64).reshape(8, 8)
+
+
 def quantize_blocks(coefficients, qtable):
     """Quantize F (..., 8, 8) with a 64-entry table in natural order."""
-    reciprocal = reciprocals(tuple(int(entry) for entry in np.asarray(qtable).reshape(64)))
+    reciprocal = reciprocals(table_key(qtable))
     values = np.asarray(coefficients, dtype=np.int64)
     magnitude = (np.abs(values) * reciprocal + (1 << (QUANT_SHIFT - 1))) >> QUANT_SHIFT
     return np.where(values < 0, -magnitude, magnitude)

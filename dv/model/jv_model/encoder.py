@@ -1,8 +1,9 @@
-"""Transaction-level model of jv_venc in JPEG mode.
+"""Transaction-level model of jv_venc.
 
 Follows the specification sections "Frames and slices", "Symbols", "Huffman
 tables", "Rate guard" and "Errors", and the interface manual sections
-"Bitstream packets" and "Registers".
+"Bitstream packets" and "Registers". Link frames are coded by the link
+module with the same cross-frame state.
 """
 
 from collections import Counter
@@ -11,7 +12,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import dct, huffman, records
-from .regs import EVENT_NAMES, MODE_JPEG
+from .regs import (EVENT_NAMES, MODE_JPEG, MODE_LINK, STATUS_CUR_SET_LSB, STATUS_INIT_DONE, STATUS_INTRA_REQ,
+                   STATUS_REF_BUF, STATUS_SET_PENDING)
 
 MAX_WIDTH = 4096
 MAX_HEIGHT = 2176
@@ -123,6 +125,12 @@ class FrameResult:
     as 64 coefficients in natural order, as a decoder reconstructs them: a
     fallback keeps only the DC and a fill repeats the predicted DC.
     coefficients() arranges them like decoder.decode_coefficients.
+
+    A link frame (mode 1) also holds reconstruction, its planes of
+    whole MBs, decisions, one link.MbDecision per MB, the table-set
+    identifier, whether its header carried code lengths, whether it was
+    coded as an intra frame and the reference buffer it wrote. Its
+    mcu_kinds name the MB types and mcu_bits hold each MB's b.
     """
 
     frame_num: int
@@ -146,6 +154,18 @@ class FrameResult:
     aborted: bool = False
     abort_position: int | None = None
     built_set: huffman.TableSet | None = None
+    mode: int = MODE_JPEG
+    reconstruction: dict | None = None
+    decisions: list = field(default_factory=list)
+    set_id: int = 0
+    lengths_carried: bool = False
+    intra_frame: bool = False
+    ref_buf: int | None = None
+
+    @property
+    def link_packets(self):
+        """The packets as bytes, the header first."""
+        return [data for _, data in self.packets]
 
     @property
     def jpeg(self):
@@ -156,6 +176,8 @@ class FrameResult:
         """Coded coefficients {component: array[blocks_y][blocks_x][64]} as a decoder returns them."""
         if self.rejected or self.aborted:
             raise ValueError("a rejected or aborted frame has no complete set of coefficients")
+        if self.mode != MODE_JPEG:
+            raise ValueError("a link frame has no JPEG coefficients")
         mcu_w, mcu_h, _, _ = records.mcu_geometry(self.chroma)
         layout = records.block_layout(self.chroma)
         shapes = {"Y": (self.rows * mcu_h // 8, self.columns * mcu_w // 8)}
@@ -318,6 +340,14 @@ class Encoder:
         self.last_built_half = 1
         self.counting = False
         self.histogram = self.empty_histogram()
+        self.set_id = 0
+        self.last_set_id = 0
+        self.link_header_carried = False
+        self.intra_request = True
+        self.link_size = None
+        self.ref_buf = 0
+        self.ref_written = False
+        self.reference = None
 
     @staticmethod
     def empty_histogram():
@@ -331,6 +361,22 @@ class Encoder:
     @property
     def set_pending(self):
         return self.pending is not None
+
+    @property
+    def intra_req(self):
+        """STATUS.INTRA_REQ; a size change forces an intra frame without showing here."""
+        return self.intra_request
+
+    def status(self):
+        """STATUS as read between frames, FRAME_OPEN and BUILD_BUSY low."""
+        value = STATUS_INIT_DONE | (self.cur_set << STATUS_CUR_SET_LSB)
+        if self.set_pending:
+            value |= STATUS_SET_PENDING
+        if self.ref_buf:
+            value |= STATUS_REF_BUF
+        if self.intra_request:
+            value |= STATUS_INTRA_REQ
+        return value
 
     def reset(self):
         self.__init__()
@@ -350,13 +396,19 @@ class Encoder:
         return frame_num
 
     def select_set(self, desc):
+        before = self.current
         if self.parity_pending:
             self.current = huffman.DEFAULT_SET
+            self.set_id = 0
             self.pending = None
             self.parity_pending = False
         elif desc.adapt and self.pending is not None:
             self.current = self.pending
             self.pending = None
+            self.last_set_id = self.last_set_id % 255 + 1
+            self.set_id = self.last_set_id
+        if self.current is not before:
+            self.link_header_carried = False
 
     def check_frame(self, desc, result):
         """Rejection reasons of the specification, section "Frames and slices"."""
@@ -364,8 +416,6 @@ class Encoder:
         result.fb_current = huffman.fallback_bound(self.current, blocks)
         result.fb_default = huffman.fallback_bound(huffman.DEFAULT_SET, blocks)
         result.fb_bound = max(result.fb_current, result.fb_default)
-        if desc.mode != MODE_JPEG:
-            return "link mode"
         if not (1 <= desc.width <= MAX_WIDTH and 1 <= desc.height <= MAX_HEIGHT):
             return "size"
         if desc.rows_per_slice == 0:
@@ -379,10 +429,14 @@ class Encoder:
 
     # record intake
 
-    def intake(self, parsed_records, columns, rows, chroma):
+    def intake(self, parsed_records, columns, rows, chroma, beats_expected=None, unpack=None):
         """Jobs for every MCU position in raster order, and what happened to each record."""
         total = columns * rows
-        beats_expected = 1 + records.mcu_geometry(chroma)[3]
+        if beats_expected is None:
+            beats_expected = 1 + records.mcu_geometry(chroma)[3]
+        if unpack is None:
+            def unpack(beats):
+                return records.beats_to_blocks(beats[1:], chroma)
         jobs = []
         log = []
         for record in parsed_records:
@@ -405,7 +459,7 @@ class Encoder:
                     events["LONG_REC"] += 1
                     jobs.append(Job(address, None))
                 else:
-                    jobs.append(Job(address, records.beats_to_blocks(record.beats[1:], chroma)))
+                    jobs.append(Job(address, unpack(record.beats)))
             log.append(IntakeRecord(events, len(jobs)))
         records_end = len(jobs)
         cut_short = records_end < total
@@ -419,13 +473,17 @@ class Encoder:
         """Code one frame from its records, up to but not including the next start-of-frame record.
 
         parity_fail=(table, symbol) makes the first look-up of that entry in the
-        frame fail its parity check.
+        frame fail its parity check. A descriptor with mode 1 is a link frame,
+        coded by link.encode_frame.
         """
+        if int(desc["mode"]) == MODE_LINK:
+            from . import link
+            return link.encode_frame(self, desc, qt_banks, record_list, parity_fail)
         desc = FrameDesc.from_dict(desc)
         frame_num = self.start_frame()
         self.select_set(desc)
         self.counting = desc.adapt
-        result = FrameResult(frame_num, table_set=self.current, chroma=desc.chroma)
+        result = FrameResult(frame_num, table_set=self.current, chroma=desc.chroma, set_id=self.set_id)
 
         parsed = records.parse_stream(records.beat_stream(record_list))
         if not parsed or not parsed[0].sof:
@@ -469,16 +527,20 @@ class Encoder:
             self.abort_events(result, log, abort_position, cut_short, records_end, len(jobs))
 
         if desc.adapt:
-            if self.current.name == "default":
-                back_half = 1 - self.last_built_half
-            else:
-                back_half = 1 - int(self.current.name[-1])
-            self.last_built_half = back_half
-            self.pending = huffman.build_set(self.histogram, f"half{back_half}")
-            result.built_set = self.pending
-            self.histogram = self.empty_histogram()
-            result.events["BUILD_DONE"] = 1
+            self.build(result)
         return result
+
+    def build(self, result):
+        """The table build at the end of a frame with ADAPT set, into the back half."""
+        if self.current.name == "default":
+            back_half = 1 - self.last_built_half
+        else:
+            back_half = 1 - int(self.current.name[-1])
+        self.last_built_half = back_half
+        self.pending = huffman.build_set(self.histogram, f"half{back_half}")
+        result.built_set = self.pending
+        self.histogram = self.empty_histogram()
+        result.events["BUILD_DONE"] = 1
 
     def code_jobs(self, desc, qtables, jobs, columns, rows, result, parity_fail):
         """Run the guard, symbols and packer over every job; returns the abort position or None."""

@@ -256,6 +256,15 @@ def parse_header(beat):
     )
 
 
+def parse_vector(beat):
+    """(mv_x, mv_y) of a link header beat, each a signed 16-bit value."""
+    values = []
+    for lsb in (HDR_MVX_LSB, HDR_MVY_LSB):
+        field = (beat >> lsb) & 0xFFFF
+        values.append(field - 0x10000 if field & 0x8000 else field)
+    return tuple(values)
+
+
 def pack_samples(rows):
     """Beats of one plane of an MCU: 16-wide rows one per beat, 8-wide rows two per beat."""
     rows = np.asarray(rows, dtype=np.uint8)

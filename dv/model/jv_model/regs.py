@@ -12,6 +12,10 @@ STATUS = 0x020
 EVENT = 0x024
 IRQ_EN = 0x028
 FRAME_NUM = 0x02C
+REF_BASE0 = 0x030
+REF_BASE1 = 0x034
+REF_STRIDE = 0x038
+REF_CHROMA = 0x03C
 CNT_BASE = 0x040
 SLICE_BITS = 0x080
 SLICE_BYTES = 0x084
@@ -50,6 +54,8 @@ STATUS_BUILD_BUSY = 1 << 2
 STATUS_SET_PENDING = 1 << 3
 STATUS_CUR_SET_LSB = 4
 STATUS_CUR_SET_MASK = 0x3 << STATUS_CUR_SET_LSB
+STATUS_REF_BUF = 1 << 6
+STATUS_INTRA_REQ = 1 << 7
 CUR_SET_DEFAULT = 0
 CUR_SET_HALF0 = 1
 CUR_SET_HALF1 = 2
@@ -73,6 +79,10 @@ WRITE_MASK = {
     REFRESH: 0xFF,
     VRANGE: 0x00FF00FF,
     IRQ_EN: EVENT_MASK,
+    REF_BASE0: 0xFFFFFFFF,
+    REF_BASE1: 0xFFFFFFFF,
+    REF_STRIDE: 0xFFFFFF00,
+    REF_CHROMA: 0xFFFFFF80,
 }
 
 RESET_VALUE = {
@@ -84,10 +94,14 @@ RESET_VALUE = {
     LAMBDA: 0,
     REFRESH: 0,
     VRANGE: 0,
-    STATUS: STATUS_INIT_DONE,
+    STATUS: STATUS_INIT_DONE | STATUS_INTRA_REQ,
     EVENT: 0,
     IRQ_EN: 0,
     FRAME_NUM: 0,
+    REF_BASE0: 0,
+    REF_BASE1: 0,
+    REF_STRIDE: 0,
+    REF_CHROMA: 0,
     SLICE_BITS: 0,
     SLICE_BYTES: 0,
     SLICE_BYTES_MAX: 0,
@@ -147,11 +161,21 @@ def status_fields(value):
         "build_busy": bool(value & STATUS_BUILD_BUSY),
         "set_pending": bool(value & STATUS_SET_PENDING),
         "cur_set": (value & STATUS_CUR_SET_MASK) >> STATUS_CUR_SET_LSB,
+        "ref_buf": bool(value & STATUS_REF_BUF),
+        "intra_req": bool(value & STATUS_INTRA_REQ),
     }
 
 
-def desc_from_registers(ctrl_value, size_value, slice_value, budget_value):
-    """The shadowed descriptor of a frame, as Encoder.encode_frame takes it."""
+def vrange(horizontal, vertical):
+    return (horizontal & 0xFF) | ((vertical & 0xFF) << 16)
+
+
+def desc_from_registers(ctrl_value, size_value, slice_value, budget_value, lambda_value=0, vrange_value=0,
+                        ref_values=(0, 0, 0, 0)):
+    """The shadowed descriptor of a frame, as Encoder.encode_frame takes it.
+
+    ref_values are REF_BASE0, REF_BASE1, REF_STRIDE and REF_CHROMA.
+    """
     return {
         "mode": ctrl_value & 1,
         "chroma": (ctrl_value >> 1) & 3,
@@ -161,6 +185,13 @@ def desc_from_registers(ctrl_value, size_value, slice_value, budget_value):
         "height": (size_value >> 16) & 0x1FFF,
         "rows_per_slice": slice_value & 0x3FF,
         "budget": budget_value & 0xFFFFFFFF,
+        "lambda": lambda_value & 0xFFFF,
+        "vrange_horizontal": vrange_value & 0xFF,
+        "vrange_vertical": (vrange_value >> 16) & 0xFF,
+        "ref_base0": ref_values[0] & WRITE_MASK[REF_BASE0],
+        "ref_base1": ref_values[1] & WRITE_MASK[REF_BASE1],
+        "ref_stride": ref_values[2] & WRITE_MASK[REF_STRIDE],
+        "ref_chroma": ref_values[3] & WRITE_MASK[REF_CHROMA],
     }
 
 

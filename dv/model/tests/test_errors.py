@@ -129,7 +129,7 @@ def test_leading_records_are_discarded(rng):
 
 
 @pytest.mark.parametrize("frame_fields", [
-    {"mode": 1}, {"width": 0}, {"height": 0}, {"width": 4097}, {"height": 2177}, {"rows_per_slice": 0},
+    {"width": 0}, {"height": 0}, {"width": 4097}, {"height": 2177}, {"rows_per_slice": 0},
 ])
 def test_rejected_frames(rng, frame_fields):
     frame, clean_records, _ = frame_setup(rng, 1)
