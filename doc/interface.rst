@@ -432,7 +432,7 @@ The restart marker after MCU row r is RSTn with n = r mod 8, where r counts rows
 Reference writes
 ----------------
 
-Every MB of an accepted link frame is written to the reference buffer of the frame as two bursts, its luma tile and then its chroma tile, at the addresses of "Joist-VENC specification", section "Reference frame in memory". Bursts are issued in MB coding order, and the W beats of each burst follow in the order of the addresses. The write master issues an address without waiting for earlier responses, up to four bursts whose response has not been accepted, and it may present a burst's data before, with or after its address. Every response is accepted. Backpressure on AW, W or B stalls the macroblock pipeline once the reconstruction buffers are full, and nothing is lost.
+Every MB of an accepted link frame is written to the reference buffer of the frame as two bursts, its luma tile and then its chroma tile, at the addresses of "Joist-VENC specification", section "Reference frame in memory". Bursts are issued in MB coding order, and the W beats of each burst follow in the order of the addresses. The write master issues an address without waiting for earlier responses, up to four bursts whose response has not been accepted, and it may present a burst's data before, with or after its address. Every response is accepted, and a response that arrives while no burst waits for one changes nothing but EVENT.AXI_ERR when it is not OKAY. Backpressure on AW, W or B stalls the macroblock pipeline once the reconstruction buffers are full, and nothing is lost.
 
 A link frame is done when its last packet has left and the responses of all its bursts have been accepted. EVENT.FRAME_DONE is set and STATUS.FRAME_OPEN falls two edges after the later of the two, so software and the motion-estimation stage can read the reference once EVENT.FRAME_DONE is set. The next frame starts only after that.
 

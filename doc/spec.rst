@@ -378,4 +378,4 @@ A tile is one burst: 16 beats of 16 bytes for luma and 8 beats for chroma, with 
 Errors in the link mode
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Record errors are handled as in section "Errors", with a fill MB wherever the JPEG mode issues a fill MCU, so every slice keeps all its MBs and the reconstruction stays defined. When a code look-up fails parity, jv_pack drops that symbol and every later symbol of the frame, pads the open byte, closes the open slice packet with its length and CRC and ends the frame. The reference buffer that such a frame was writing is then incomplete, and the next link frame is coded as an intra frame. A write response other than OKAY raises EVENT.AXI_ERR and is otherwise ignored.
+Record errors are handled as in section "Errors", with a fill MB wherever the JPEG mode issues a fill MCU, so every slice keeps all its MBs and the reconstruction stays defined. When a code look-up fails parity, jv_pack drops that symbol and every later symbol of the frame, pads the open byte, closes the open slice packet with its length and CRC and ends the frame. The reference buffer that such a frame was writing is then incomplete, and the next link frame is coded as an intra frame. A parity error while the frame header reads the code lengths completes the header packet with a CRC over the bytes sent, and the frame then ends with no slice packet. A write response other than OKAY raises EVENT.AXI_ERR and is otherwise ignored.

@@ -45,14 +45,43 @@ Suites
    * - formal_pack_bits, formal_huff_canon, formal_md_guard
      - one random test per formal harness
      - the harness assertions and assumptions under random legal inputs for several thousand cycles
+   * - top_link
+     - LinkSequences, VectorsPastEdges, FallbackFromFirstMb, BudgetBelowLimit, QuantEntryOne, IntraRequests, LinkSliceLatency, CountedBits, CyclesPerMb, ExtremeResiduals, LastMbBudget, WriteErrors, LinkRecordErrors, ResetMidLinkFrame, FrameDoneTiming
+     - link sequences of three sizes with panning, still and fresh content and pauses on every port, every MB type and intra mode decided, vectors past every frame edge and beyond VRANGE, a budget at the frame-start limit that makes every MB a fallback and one below it that is rejected, an entry of 1 in either table of the frame's bank, intra frames after reset and after a size change but not after JPEG frames or a rejected frame, the DR-1 latency with all-nonzero MBs, SLICE_BITS across changing vector predictors, cycles per MB, residuals of plus and minus 255 at entries of 2, a budget that the last MB's cost decides, write error responses, record errors, a reset with writes outstanding, and FRAME_DONE after the later of the last beat and the last write response
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
+   * - top_link_full_frame
+     - FullFrameLinkPair
+     - an intra and a predicted 1920x1080 link frame with adaptation, checked like every link frame, and the average cycles per MB including the table build against 450 (DR-12), under ``make test-long`` outside CI
+
+Link-mode frames
+----------------
+
+In the link suites the reference write master drives a frame store, cocotbext-axi's AxiRamWrite with its own pauses on AW, W and B, which can also answer chosen bursts with SLVERR. A monitor checks that every burst has the address and length of section "Reference frame in memory" in MB coding order, full strobes and the fixed fields, that at most four bursts wait for a response, and that nothing is written outside a link frame. Before each frame the target buffer is filled with noise.
+
+A motion-estimation model forms every record from the buffer that STATUS.REF_BUF names after the previous link frame, read through the tile layout with that frame's REF_BASE, REF_STRIDE and REF_CHROMA. It searches integer vectors within plus or minus 4 samples by luma SAD, takes the first of equal sums in order of city-block length, then vertical and horizontal component, and forms both predictions with the clamping rule of the specification, section "Record and prediction". Directed tests set the vectors themselves. The model's own prediction and record builder are checked against these records.
+
+For every accepted link frame the tests check:
+
+* every packet against the model, byte for byte, with TUSER kinds 2 and 3, and the packet framing, CRC and length field on their own,
+* the buffer the frame wrote against the model decoder's reconstruction, sample for sample, and the reference buffer of the frame unchanged,
+* every slice packet within BUDGET,
+* STATUS, FB_BOUND, SLICE_BITS and every EVENT bit and counter against the model,
+* that a frame coded after reset or a size change holds no skip or inter MB.
+
+A rejected link frame must emit nothing, write nothing and leave STATUS.REF_BUF and STATUS.INTRA_REQ unchanged.
 
 Mutants
 -------
 
 dv/mutants/table.tsv lists the mutants drawn by tools/draw_mutants.py, each with the test that must catch it. ``make mutants`` applies each one to a copy of rtl/ and runs that test. A mutant that no test can catch gets an equivalence proof by eqy instead, named in the table.
+
+The script draws half of its lines from control logic and half from the datapath. It skips the lines of assertion macros and of ``ifndef SYNTHESIS`` blocks, because they hold checks rather than logic. The six mutants of jv_recw, jv_intra and the inverse transform of jv_xfm (M025 to M030) were drawn in one draw, once the suites recw, intra and xfm passed, with this command:
+
+.. code-block:: sh
+
+   python tools/draw_mutants.py --count 6 --seed 25 rtl/jv_recw.sv rtl/jv_intra.sv rtl/jv_intra_line.sv rtl/jv_intra_neighbors.sv rtl/jv_intra_pkg.sv rtl/jv_intra_pred.sv rtl/jv_intra_sad.sv rtl/jv_xfm_dequant.sv rtl/jv_xfm_idct.sv rtl/jv_xfm_inverse.sv
 
 Formal and coverage
 -------------------
@@ -69,23 +98,13 @@ These tests belong to units that are not built yet. Each case is fixed in the sp
 
    * - case
      - test
-   * - DR-1, link part
-     - slice latency with 392-symbol macroblocks behind a full pipeline
-   * - DR-3
-     - per-macroblock bit counts and decisions against the model with mixed decisions, and a budget that the last macroblock's cost decides
-   * - DR-4
-     - residuals of plus or minus 255 at entries of 2 decode and match, a frame with an entry of 1 is rejected
    * - DR-6, DR-10
      - drop-and-refresh runs with vectors next to the band and reports one and two frames late, convergence within ceil(columns / W) + 1 frames
    * - DR-7
      - lost-header reports with adaptation every frame and every fourth frame
    * - DR-11, link part
      - parity errors end the slice, rows invalid, later slices on the default set
-   * - DR-12
-     - the link average per macroblock over a 1080p frame with the build, at most 450 cycles
-   * - R2-1
-     - the first link frame after reset and after a size change is intra
-   * - R2-2
-     - a rejected link frame leaves pending rows, the forced-intra request and the refresh band unchanged
+   * - R2-2, recovery part
+     - a rejected link frame leaves pending rows and the refresh band unchanged
    * - R2-4
      - loss reports across a change of rows per slice and of vertical range map to the lost frame's rows

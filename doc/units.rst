@@ -212,8 +212,8 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
      - record slot access in jv_mbuf
    * - xfm_in_valid_o, xfm_in_row_o, xfm_in_tag_o
      - out
-     - logic, [7:0][7:0], jv_xfm_tag_t
-     - one row of eight samples, element x is column x
+     - logic, [7:0][RESID_W-1:0], jv_xfm_tag_t
+     - one row of eight signed samples, element x is column x, level-shifted by 128 in the JPEG mode
    * - xfm_out_valid_i, xfm_out_col_i, xfm_out_u_i, xfm_out_tag_i
      - in
      - logic, [7:0][COEF_W-1:0], [2:0], jv_xfm_tag_t
@@ -289,11 +289,11 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - cs_wr_*, cs_free_o, cs_commit_*
      - 
      - 
-     - coefficient slots, written by jv_md
+     - coefficient slots, written by jv_md, in a link frame an MCU_FILL or MCU_FALLBACK commit is coded as a fallback MB whatever mb_type says, and modes[b] is the mode of luma block b
    * - sym_valid_o, sym_ready_i, sym_o
      - out, in, out
      - logic, logic, jv_sym_t
-     - symbol stream to jv_pack
+     - symbol stream to jv_pack, with an SK_ROW_END after every MCU row of a JPEG frame and after the last MB of every slice of a link frame
    * - hist_valid_o, hist_ready_i, hist_table_o, hist_symbol_o
      - out, in, out, out
      - logic, logic, jv_table_e, [7:0]
@@ -408,6 +408,10 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
      - in
      - 
      - a passed check starts the frame-header packet
+   * - set_id_i, set_changed_i
+     - in
+     - [SET_ID_W-1:0], logic
+     - from jv_huff, the identifier written into link packets and the pulse after which the next link frame header carries the code lengths
    * - sym_valid_i, sym_ready_o, sym_i
      - 
      - 
@@ -415,7 +419,7 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
    * - lk_*, dht_*, qt_rd_*
      - 
      - 
-     - table reads
+     - table reads, including the code lengths of a link frame header through lk_*
    * - bs_*
      - 
      - 
@@ -431,7 +435,7 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
    * - abort_o, ev_parity_o
      - out
      - logic
-     - pulse on a parity error, to jv_mbuf and jv_huff and as the event
+     - pulse on a parity error, to jv_mbuf and jv_huff and as the event, in a link frame also on a code-length read of the header, which then ends the frame after the header packet
    * - pk_mcu_done_o, pk_data_bits_o
      - out
      - logic, [31:0]
@@ -497,7 +501,7 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
    * - in_row_i
      - in
      - [7:0][RESID_W-1:0]
-     - signed samples, level-shifted by the caller in the JPEG mode and for the fallback, residuals otherwise
+     - signed samples from -255 to 255, level-shifted by the caller in the JPEG mode and for the fallback, residuals otherwise
    * - in_tag_i.inverse, in_tag_i.cand
      - in
      - logic, jv_cand_e
@@ -505,11 +509,11 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
    * - inv_valid_o, inv_row_o, inv_y_o, inv_tag_o
      - out
      - logic, [7:0][INV_W-1:0], [2:0], jv_xfm_tag_t
-     - rows y = 0 to 7 of r (specification, section "Dequantization and inverse transform") in eight consecutive cycles at a fixed latency after the block's last quantized column, element x is column x
+     - rows y = 0 to 7 of r (specification, section "Dequantization and inverse transform") in eight consecutive cycles, row 0 exactly 9 cycles after the cycle of the block's last quantized column, element x is column x, only for blocks with tag.inverse set
    * - qcol_rd_en_o, qcol_rd_table_o, qcol_rd_col_o, qcol_rd_data_i
      - 
      - logic, logic, [2:0], [7:0][Q_W-1:0]
-     - quantization entries of column u in the shadowed bank from jv_regs, latency 1, element v is entry k = 8v + u
+     - quantization entries of column u in the shadowed bank from jv_regs, latency 1, element v is entry k = 8v + u, read once per column of a block with tag.inverse set, table from the tag's chroma bit
 
 .. list-table:: jv_intra
    :header-rows: 1
@@ -559,6 +563,10 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
      - logic, [4:0], [127:0]
      - the chosen reconstruction of the MB in record layout, 24 beats in order, for every MB that was started, one per cycle at most
 
+jv_intra keeps the bottom luma, Cb and Cr rows of every MB column in a top line buffer of 256 words of 256 bits in jv_ram_1p, read when an MB starts and written after its commit. The right column of the last committed MB, the corner sample above and to the left, the source of the open MB and the edges of its reconstructed blocks are held in flops. The corner is copied from the previous MB's line-buffer word when an MB starts, because the commit of the MB to the left has already replaced that word. An MB with mb_left_i set must directly follow the MB to its left, and mb_x_i must be below 256.
+
+A block is predicted once its source beats have arrived, the blocks it depends on are reconstructed and the previous block's residual rows have all been presented, so the residual rows of Y2 can follow those of Y1 before Y1 is reconstructed. With res_ready_i high, the first residual row of a luma block is then presented 9 cycles after the last reconstructed row that it needs has appeared on rec_*, and that of a chroma block 2 cycles after the previous block's last residual row has first been presented. mode_valid_o is high for one cycle, at least one cycle before the first residual row of its block. Each inverse row taken gives its reconstructed row on rec_* exactly two cycles later, without backpressure, and done_o is high in the cycle after the Cr block's last reconstructed row. Source beats may arrive in any order between the start and the commit, each once, and are ignored when mb_run_i is clear. Commit beats may arrive from the cycle after done_o, or after the start when mb_run_i is clear. mb_ready_o rises three cycles after the commit's last beat, once the line buffer has been written, and is low during reset.
+
 .. list-table:: jv_recw
    :header-rows: 1
 
@@ -595,6 +603,8 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
      - logic
      - pulse for each response other than OKAY
 
+jv_recw keeps both slots in one jv_ram_1r1w of 48 words, slot 1 from word 24. A committed slot waits in a queue with its position and buffer while its two tile addresses are formed by shift and add over the bits of mb_y, which takes at most 12 cycles and overlaps the data of the MB before it. The luma and then the chroma burst of each MB are presented on AW in commit order whenever fewer than MAX_OUTSTANDING presented bursts are without their response. The beats of a burst are read from the slot once its address is presented, and they are offered on W without waiting for AWREADY. A slot is free again after its last data beat has been accepted, whatever its responses, and rs_commit_ready_o is high while the slot next in turn is free. Because jv_md writes only a free slot and jv_recw reads only a committed one, the slot RAM never reads and writes one word in the same cycle. A response that arrives while no burst waits for one changes no count, but it still raises ev_axi_err_o when it is not OKAY. rs_commit_ready_o and axi_bready_o are low in reset and rise at the first clock edge after it.
+
 .. list-table:: jv_md, link additions
    :header-rows: 1
 
@@ -602,14 +612,14 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
      - dir
      - type
      - description
-   * - intra ports
+   * - intra_mb_*, intra_src_*, intra_res_*, intra_mode_*, intra_rec_*, intra_done_i, intra_cm_*
      - 
      - 
-     - the other side of jv_intra's mb_*, src_*, res_*, mode_*, rec_*, done_o and cm_* ports
-   * - xfm_inv_*
+     - the other side of jv_intra's mb_*, src_*, res_*, mode_*, rec_*, done_o and cm_* ports, each named after the jv_intra port with the prefix intra\_
+   * - xfm_inv_valid_i, xfm_inv_row_i, xfm_inv_y_i, xfm_inv_tag_i
      - in
      - 
-     - jv_xfm's inverse rows
+     - jv_xfm's inverse rows, jv_md takes those with tag.cand CAND_INTER
    * - rs_wr_*, rs_free_i, rs_commit_*
      - 
      - 
@@ -618,10 +628,18 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
      - in
      - logic
      - every entry of tables 0 and 1 of the shadowed bank is at least 2
+   * - qt_dc_i
+     - in
+     - [1:0][Q_W-1:0]
+     - entry 0 of table 0 (element 0) and of table 1 (element 1) of the shadowed bank, stable while a frame is open, for the fallback reconstruction
    * - ref_buf_o, intra_req_o
      - out
      - logic
      - STATUS.REF_BUF and STATUS.INTRA_REQ for jv_regs
+
+In a link frame jv_md takes one job at a time. It reads the job's 72 sample beats into its own buffers, one beat per cycle, and frees the record slot after the last one. It starts jv_intra for every MB job, with mb_run_i clear for a fill job, and streams it the 24 source beats once jv_intra has taken the start. The transform input serves the intra candidate's residual rows first. Between them jv_md sends the six fallback blocks (the level-shifted source, tag.cand CAND_FALLBACK) and the six inter blocks (the residual against the record's prediction, tag.cand CAND_INTER with tag.inverse set), each block as eight consecutive rows. At most four inter or intra blocks are in the transform or in jv_md's bit counter at once, and jv_md holds intra res_ready_i low while that limit is reached.
+
+After its decision jv_md waits until the next coefficient slot and the next reconstruction slot are free, and then writes both and sends the reconstruction to jv_intra. It writes all 48 columns of every MB, zeros for a skip MB and q(0) alone in the DC column of a fallback or fill MB, and the 24 reconstruction beats in order, the same beats on rs_wr_* and intra_cm_*. It then offers cs_commit and rs_commit together. The next job is taken as soon as these writes have begun, and its decision waits until both commits have been accepted. A JOB_ABORT is committed as MCU_ABORT, takes a coefficient slot without writing it and sets STATUS.INTRA_REQ. The link path reads the side table's code lengths through the length lanes once, right after the verdict of an accepted link frame, and takes no job before that read is complete.
 
 .. list-table:: jv_regs, link additions
    :header-rows: 1

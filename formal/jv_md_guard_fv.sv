@@ -29,6 +29,7 @@ module jv_md_guard_fv
     input logic [     SETS-1:0][       1:0][DC_SYMS-1:0][CLEN_W-1:0] dc_table_i,
     input logic [     SETS-1:0][       1:0][ CLEN_W-1:0]             eob_table_i,
     input logic [     SETS-1:0][       1:0][ CLEN_W-1:0]             zrl_table_i,
+    input logic                                                      qt_min_ok_i,
     input logic [LEN_LANES-1:0][CLEN_W-1:0]                          len_rd_len_i,
 
     input logic                     res_valid_i,
@@ -57,6 +58,7 @@ module jv_md_guard_fv
   logic         [           1:0][ CLEN_W-1:0]             eob_len;
   logic         [           1:0][ CLEN_W-1:0]             zrl_len;
   logic         [MCU_BITS_W-1:0]                          fill_bits;
+  logic         [  BUDGET_W-1:0]                          fb_current;
   logic                                                   res_ready;
   logic                                                   commit_valid;
   jv_mcu_info_t                                           commit_info;
@@ -71,6 +73,7 @@ module jv_md_guard_fv
       .rst_ni            (rst_ni),
       .desc_i            (desc_i),
       .frame_begin_i     (frame_begin_i),
+      .qt_min_ok_i       (qt_min_ok_i),
       .verdict_valid_o   (verdict_valid),
       .verdict_reject_o  (verdict_reject),
       .frame_ok_o        (frame_ok),
@@ -86,6 +89,7 @@ module jv_md_guard_fv
       .eob_len_o         (eob_len),
       .zrl_len_o         (zrl_len),
       .fill_bits_o       (fill_bits),
+      .fb_current_o      (fb_current),
       .res_valid_i       (res_valid_i),
       .res_ready_o       (res_ready),
       .res_job_i         (res_job_i),
@@ -95,6 +99,7 @@ module jv_md_guard_fv
       .pk_data_bits_i    (pk_data_bits_i),
       .cs_commit_valid_o (commit_valid),
       .cs_commit_ready_i (cs_commit_ready_i),
+      .slot_pass_i       (1'b0),
       .cs_commit_o       (commit_info),
       .slice_bits_valid_o(slice_bits_valid),
       .slice_bits_o      (slice_bits),
@@ -153,6 +158,9 @@ module jv_md_guard_fv
     chroma_count = desc_i.chroma == CF_GRAY ? 3'd0 : 3'd2;
   end
 
+  // code length of the fallback type symbol of each set, as the lanes answered it
+  logic [SETS-1:0][CLEN_W-1:0] type_seen_q;
+
   // reference fallback bound of each set, and the fill mcu of the current set
   logic [SETS-1:0][1:0][ALLOW_W-1:0] block_worst;
   logic [SETS-1:0][ALLOW_W-1:0] fallback_worst;
@@ -175,6 +183,9 @@ module jv_md_guard_fv
       fallback_worst[set] = ALLOW_W'(luma_count) * block_worst[set][0] +
           ALLOW_W'(chroma_count) * block_worst[set][1];
       bound[set] = allowance(fallback_worst[set]);
+      if (desc_i.mode == MODE_LINK) begin
+        bound[set] = fallback_worst[set] + ALLOW_W'(type_seen_q[set]);
+      end
     end
     bound_max = bound[0] > bound[1] ? bound[0] : bound[1];
     fill_ref = MCU_BITS_W'(luma_count) * MCU_BITS_W'(dc_table_i[0][0][0] + eob_table_i[0][0]) +
@@ -200,12 +211,13 @@ module jv_md_guard_fv
 
   assign rows_max = desc_i.rows_per_slice < desc_i.mcu_rows ? desc_i.rows_per_slice
       : desc_i.mcu_rows;
-  assign need = SUM_W'(ROW_END_BITS) * SUM_W'(rows_max) + times(
+  assign need = (desc_i.mode == MODE_LINK ? SUM_W'(LINK_OVERHEAD_BITS) :
+      SUM_W'(ROW_END_BITS) * SUM_W'(rows_max)) + times(
       mcus(rows_max, INDEX_W'(desc_i.mcu_cols)), SUM_W'(bound_max)
   );
-  assign geometry_bad = desc_i.mode == MODE_LINK || desc_i.width == '0 ||
-      desc_i.width > DIM_W'(MAX_WIDTH) || desc_i.height == '0 ||
-      desc_i.height > DIM_W'(MAX_HEIGHT) || desc_i.rows_per_slice == '0;
+  assign geometry_bad = desc_i.width == '0 || desc_i.width > DIM_W'(MAX_WIDTH) ||
+      desc_i.height == '0 || desc_i.height > DIM_W'(MAX_HEIGHT) || desc_i.rows_per_slice == '0 ||
+      (desc_i.mode == MODE_LINK && (desc_i.chroma != CF_420 || !qt_min_ok_i));
   assign reject_ref = geometry_bad || SUM_W'(desc_i.budget) < need;
 
   // frame state
@@ -501,12 +513,14 @@ module jv_md_guard_fv
   logic [SETS-1:0][1:0][DC_SYMS-1:0][CLEN_W-1:0] dc_table_last_q;
   logic [SETS-1:0][1:0][CLEN_W-1:0] eob_table_last_q;
   logic [SETS-1:0][1:0][CLEN_W-1:0] zrl_table_last_q;
+  logic qt_min_ok_last_q;
 
   always_ff @(posedge clk_i) begin
     desc_last_q <= desc_i;
     dc_table_last_q <= dc_table_i;
     eob_table_last_q <= eob_table_i;
     zrl_table_last_q <= zrl_table_i;
+    qt_min_ok_last_q <= qt_min_ok_i;
   end
 
   logic lengths_legal;
@@ -572,6 +586,15 @@ module jv_md_guard_fv
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < LEN_LANES; i++) begin
+      if (lane_valid_q[LEN_LAT-1][i] && lane_table_q[LEN_LAT-1][i] == TBL_SIDE &&
+          lane_symbol_q[LEN_LAT-1][i] == SIDE_TYPE_BASE + SYM_W'(MB_FALLBACK)) begin
+        type_seen_q[lane_dflt_q[LEN_LAT-1][i]] <= len_rd_len_i[i];
+      end
+    end
+  end
+
   // job fields from the raster position
   logic job_legal;
 
@@ -628,13 +651,15 @@ module jv_md_guard_fv
   logic in_flight_legal;
 
   assign shadow_held = desc_i == desc_last_q && dc_table_i == dc_table_last_q &&
-      eob_table_i == eob_table_last_q && zrl_table_i == zrl_table_last_q;
+      eob_table_i == eob_table_last_q && zrl_table_i == zrl_table_last_q &&
+      qt_min_ok_i == qt_min_ok_last_q;
   assign geometry_legal = desc_i.mcu_cols != '0 && desc_i.mcu_cols <= MCU_W'(MAX_COLS) &&
       desc_i.mcu_rows != '0 && desc_i.mcu_rows <= MCU_W'(MAX_ROWS) &&
       desc_i.rows_per_slice <= MCU_W'(MAX_ROWS + 1);
   assign begin_legal = !checking_q && !job_open_q && !res_valid_i &&
       (dropped || (owed_count_q == '0 && !open_q));
-  assign result_legal = open_q && job_legal;
+  // link frames leave the rate guard to the link path
+  assign result_legal = open_q && job_legal && desc_i.mode == MODE_JPEG;
   assign result_held = res_valid_i && {res_job_i, res_coded_i, res_fallback_i} == res_last_q;
   assign in_flight_legal = owed_count_q < (QUEUE_W + 1)'(IN_FLIGHT_MAX);
 
@@ -731,6 +756,7 @@ module jv_md_guard_fv
   // lengths and fill cost handed to the bit counter, until the next frame start loads new ones
   `JV_ASSERT(counter_lengths_a, !accepted_q || frame_begin_i || lengths_match)
   `JV_ASSERT(fill_bits_a, !accepted_q || frame_begin_i || fill_bits == fill_ref)
+  `JV_ASSERT(fb_current_a, !accepted_q || frame_begin_i || fb_current == BUDGET_W'(bound[0]))
 
   // one job in hand from result to commit
   `JV_ASSERT(busy_a, busy == job_open_q)

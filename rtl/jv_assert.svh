@@ -25,9 +25,10 @@
   `JV_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(payload))
 
 // combinational check for modules without a clock, taken once the inputs have settled
+// and, like the clocked checks, not at time zero
 `define JV_ASSERT_COMB(name, cond) \
   always_comb begin \
-    name : assert final ($isunknown(cond) || (cond)) \
+    name : assert final ($time == 0 || $isunknown(cond) || (cond)) \
     else $error("assertion %m failed"); \
   end
 

@@ -6,22 +6,22 @@ module jv_md_feed
     parameter  int unsigned CREDITS  = 4,
     localparam int unsigned CREDIT_W = $clog2(CREDITS + 1)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  jv_chroma_e                          chroma_i,
-    input  logic                                start_i,
-    input  logic                                start_slot_i,
-    output logic                                busy_o,
-    output logic                                slot_rd_en_o,
-    output logic                                slot_rd_slot_o,
-    output logic        [BEAT_W-1:0]            slot_rd_beat_o,
-    input  logic        [REC_DW-1:0]            slot_rd_data_i,
-    output logic                                slot_free_o,
-    output logic                                slot_free_id_o,
-    output logic                                xfm_in_valid_o,
-    output logic        [       7:0][PIX_W-1:0] xfm_in_row_o,
-    output jv_xfm_tag_t                         xfm_in_tag_o,
-    input  logic                                block_done_i
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  jv_chroma_e                            chroma_i,
+    input  logic                                  start_i,
+    input  logic                                  start_slot_i,
+    output logic                                  busy_o,
+    output logic                                  slot_rd_en_o,
+    output logic                                  slot_rd_slot_o,
+    output logic        [BEAT_W-1:0]              slot_rd_beat_o,
+    input  logic        [REC_DW-1:0]              slot_rd_data_i,
+    output logic                                  slot_free_o,
+    output logic                                  slot_free_id_o,
+    output logic                                  xfm_in_valid_o,
+    output logic        [       7:0][RESID_W-1:0] xfm_in_row_o,
+    output jv_xfm_tag_t                           xfm_in_tag_o,
+    input  logic                                  block_done_i
 );
 
   localparam int unsigned ROW_W = 3;
@@ -147,7 +147,8 @@ module jv_md_feed
   logic row_valid_q;
   logic free_q;
   logic free_id_q;
-  logic [7:0][PIX_W-1:0] row_data_q;
+  logic [7:0][PIX_W-1:0] row_samples;
+  logic [7:0][RESID_W-1:0] row_data_q;
   jv_xfm_tag_t row_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,10 +165,17 @@ module jv_md_feed
     end
   end
 
+  assign row_samples = read_half_q ? slot_rd_data_i[REC_DW-1:HALF_W] : slot_rd_data_i[HALF_W-1:0];
+
+  // level shift, p - 128 is the sample with its top bit inverted and sign-extended
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
-      row_data_q <= read_half_q ? slot_rd_data_i[REC_DW-1:HALF_W] : slot_rd_data_i[HALF_W-1:0];
-      row_tag_q  <= read_tag_q;
+      for (int x = 0; x < 8; x++) begin
+        row_data_q[x] <= {
+          ~row_samples[x][PIX_W-1], ~row_samples[x][PIX_W-1], row_samples[x][PIX_W-2:0]
+        };
+      end
+      row_tag_q <= read_tag_q;
     end
   end
 

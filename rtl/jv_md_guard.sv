@@ -11,6 +11,7 @@ module jv_md_guard
     input  jv_desc_t                                               desc_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                                   frame_begin_i,
+    input  logic                                                   qt_min_ok_i,
     output logic                                                   verdict_valid_o,
     output logic                                                   verdict_reject_o,
     output logic                                                   frame_ok_o,
@@ -26,6 +27,7 @@ module jv_md_guard
     output logic         [           1:0][ CLEN_W-1:0]             eob_len_o,
     output logic         [           1:0][ CLEN_W-1:0]             zrl_len_o,
     output logic         [MCU_BITS_W-1:0]                          fill_bits_o,
+    output logic         [  BUDGET_W-1:0]                          fb_current_o,
     input  logic                                                   res_valid_i,
     output logic                                                   res_ready_o,
     input  jv_job_t                                                res_job_i,
@@ -35,6 +37,7 @@ module jv_md_guard
     input  logic         [  BUDGET_W-1:0]                          pk_data_bits_i,
     output logic                                                   cs_commit_valid_o,
     input  logic                                                   cs_commit_ready_i,
+    input  logic                                                   slot_pass_i,
     output jv_mcu_info_t                                           cs_commit_o,
     output logic                                                   slice_bits_valid_o,
     output logic         [  RESULT_W-1:0]                          slice_bits_o,
@@ -163,6 +166,10 @@ module jv_md_guard
           rd_table_q[i] <= TBL_DC_LUMA;
         end else if (request_step < STEP_W'(2 * DC_STEPS)) begin
           rd_table_q[i] <= TBL_DC_CHROMA;
+        end else if (request_dflt && i[1]) begin
+          rd_dflt_q[i]   <= !i[0];
+          rd_table_q[i]  <= TBL_SIDE;
+          rd_symbol_q[i] <= SIDE_TYPE_BASE + SYM_W'(MB_FALLBACK);
         end else begin
           rd_table_q[i]  <= i[0] ? TBL_AC_CHROMA : TBL_AC_LUMA;
           rd_symbol_q[i] <= i[1] ? SYM_ZRL : SYM_EOB;
@@ -181,6 +188,7 @@ module jv_md_guard
   logic [1:0][DC_SYMS-1:0][CLEN_W-1:0] dc_len_q;
   logic [SETS-1:0][1:0][CLEN_W-1:0] eob_len_q;
   logic [1:0][CLEN_W-1:0] zrl_len_q;
+  logic [SETS-1:0][CLEN_W-1:0] type_len_q;
   logic [SETS-1:0][1:0][BLOCK_BOUND_W-1:0] dc_max_q;
   logic result;
   logic result_dflt;
@@ -225,6 +233,8 @@ module jv_md_guard
         eob_len_q[result_dflt] <= {len_rd_len_i[1], len_rd_len_i[0]};
         if (!result_dflt) begin
           zrl_len_q <= {len_rd_len_i[3], len_rd_len_i[2]};
+        end else begin
+          type_len_q <= {len_rd_len_i[2], len_rd_len_i[3]};
         end
       end
     end
@@ -267,12 +277,17 @@ module jv_md_guard
     end
     if (checking_q && step_q == STEP_W'(STEP_BOUND)) begin
       for (int set = 0; set < SETS; set++) begin
-        fb_q[set] <= mcu_bound_q[set] + ((mcu_bound_q[set] + FB_W'(7)) & ~FB_W'(7));
+        if (desc_i.mode == MODE_LINK) begin
+          fb_q[set] <= mcu_bound_q[set] + FB_W'(type_len_q[set]);
+        end else begin
+          fb_q[set] <= mcu_bound_q[set] + ((mcu_bound_q[set] + FB_W'(7)) & ~FB_W'(7));
+        end
       end
     end
   end
 
-  assign fill_bits_o = fill_bits_q;
+  assign fill_bits_o  = fill_bits_q;
+  assign fb_current_o = BUDGET_W'(fb_q[0]);
 
   // budget check of the largest slice
   logic [FB_W-1:0] fb_max_q;
@@ -289,13 +304,15 @@ module jv_md_guard
       fb_max_q <= fb_q[0] > fb_q[1] ? fb_q[0] : fb_q[1];
       rows_max_q <= desc_i.rows_per_slice < desc_i.mcu_rows ? desc_i.rows_per_slice
           : desc_i.mcu_rows;
-      geometry_bad_q <= desc_i.mode == MODE_LINK || desc_i.width == '0 ||
-          desc_i.width > DIM_W'(MAX_WIDTH) || desc_i.height == '0 ||
-          desc_i.height > DIM_W'(MAX_HEIGHT) || desc_i.rows_per_slice == '0;
+      geometry_bad_q <= desc_i.width == '0 || desc_i.width > DIM_W'(MAX_WIDTH) ||
+          desc_i.height == '0 || desc_i.height > DIM_W'(MAX_HEIGHT) ||
+          desc_i.rows_per_slice == '0 || (desc_i.mode == MODE_LINK &&
+          (desc_i.chroma != CF_420 || !qt_min_ok_i));
     end
     if (checking_q && step_q == STEP_W'(STEP_COUNT)) begin
       count_max_q <= COUNT_W'(rows_max_q) * COUNT_W'(desc_i.mcu_cols);
-      overhead_max_q <= WIDE_W'({rows_max_q, 5'b0}) - WIDE_W'(rows_max_q);
+      overhead_max_q <= desc_i.mode == MODE_LINK ? WIDE_W'(LINK_OVERHEAD_BITS)
+          : WIDE_W'({rows_max_q, 5'b0}) - WIDE_W'(rows_max_q);
     end
     if (checking_q && step_q == STEP_W'(STEP_COST)) begin
       cost_q <= WIDE_W'(count_max_q) * WIDE_W'(fb_max_q);
@@ -470,6 +487,9 @@ module jv_md_guard
         end
         default: state_q <= G_IDLE;
       endcase
+      if (slot_pass_i) begin
+        commit_slot_q <= !commit_slot_q;
+      end
     end
   end
 
@@ -572,5 +592,6 @@ module jv_md_guard
   `JV_ASSERT_NEVER(report_overflow_a, in_flight_q == '1 && commit)
   `JV_ASSERT_NEVER(begin_busy_a, frame_begin_i && state_q != G_IDLE)
   `JV_ASSERT_NEVER(job_unchecked_a, take && !frame_ok_q)
+  `JV_ASSERT_NEVER(slot_pass_busy_a, slot_pass_i && state_q != G_IDLE)
 
 endmodule

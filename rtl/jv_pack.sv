@@ -8,12 +8,16 @@ module jv_pack
 
     // frame
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the chroma format, frame geometry and frame number are needed here
+    // only the mode, chroma format, frame geometry and frame number are needed here
     input jv_desc_t desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     frame_begin_i,
     input logic     verdict_valid_i,
     input logic     verdict_reject_i,
+
+    // table set of the frame
+    input logic [SET_ID_W-1:0] set_id_i,
+    input logic                set_changed_i,
 
     // symbols
     input  logic    sym_valid_i,
@@ -65,6 +69,7 @@ module jv_pack
   localparam int unsigned FIFO_DEPTH = 16;
   // cycles from symbol acceptance to the output queue, one word each at most
   localparam int unsigned IN_FLIGHT = 7;
+  localparam int unsigned IN_FLIGHT_LINK = IN_FLIGHT + 1;
 
   logic room;
   logic out_idle;
@@ -83,12 +88,43 @@ module jv_pack
   logic bits_busy;
   logic aborted;
   logic term_seen;
+  logic link;
+  logic carried_q;
 
   // header
+  logic jpeg_start;
+  logic jpeg_busy;
+  logic jpeg_issued;
+  logic jpeg_valid;
+  logic [7:0] jpeg_byte;
+  logic jpeg_last;
+  jv_tuser_t jpeg_tuser;
+  logic jpeg_qt_en;
+  logic jpeg_qt_table;
+  logic [5:0] jpeg_qt_index;
+  logic link_start;
+  logic link_busy;
+  logic link_issued;
+  logic link_valid;
+  logic [7:0] link_byte;
+  logic link_last;
+  logic link_perr;
+  jv_tuser_t link_tuser;
+  logic link_qt_en;
+  logic link_qt_table;
+  logic [5:0] link_qt_index;
+  logic link_lk_valid;
+  jv_table_e link_lk_table;
+  logic [SYM_W-1:0] link_lk_symbol;
   logic hdr_valid;
   logic [7:0] hdr_byte;
   logic hdr_last;
   jv_tuser_t hdr_tuser;
+
+  // symbol look-ups of the slice data
+  logic bits_lk_valid;
+  jv_table_e bits_lk_table;
+  logic [SYM_W-1:0] bits_lk_symbol;
 
   // slice data
   logic bits_valid;
@@ -98,42 +134,114 @@ module jv_pack
   logic bits_eoi;
   jv_tuser_t bits_tuser;
 
-  // output groups
+  // output groups, before and after the link framing
   logic grp_valid;
   logic [BS_KW-1:0][7:0] grp_data;
   logic [COUNT_W-1:0] grp_count;
   logic grp_last;
   logic grp_eoi;
   jv_tuser_t grp_tuser;
+  logic out_valid;
+  logic [BS_KW-1:0][7:0] out_data;
+  logic [COUNT_W-1:0] out_count;
+  logic out_last;
+  logic out_eoi;
+  jv_tuser_t out_tuser;
+  logic slice_open;
+  logic slice_opened;
+  logic link_idle;
 
+  assign link = desc_i.mode == MODE_LINK;
   assign hdr_start = verdict_valid_i && !verdict_reject_i;
+  assign jpeg_start = hdr_start && !link;
+  assign link_start = hdr_start && link;
 
   jv_pack_hdr u_hdr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (hdr_start),
+      .start_i       (jpeg_start),
       .room_i        (room),
       .chroma_i      (desc_i.chroma),
       .width_i       (desc_i.width),
       .height_i      (desc_i.height),
       .mcu_cols_i    (desc_i.mcu_cols),
       .frame_num_i   (desc_i.frame_num),
-      .busy_o        (hdr_busy),
-      .done_o        (hdr_issued),
-      .qt_rd_en_o    (qt_rd_en_o),
-      .qt_rd_table_o (qt_rd_table_o),
-      .qt_rd_index_o (qt_rd_index_o),
+      .busy_o        (jpeg_busy),
+      .done_o        (jpeg_issued),
+      .qt_rd_en_o    (jpeg_qt_en),
+      .qt_rd_table_o (jpeg_qt_table),
+      .qt_rd_index_o (jpeg_qt_index),
       .qt_rd_data_i  (qt_rd_data_i),
       .dht_rd_en_o   (dht_rd_en_o),
       .dht_rd_table_o(dht_rd_table_o),
       .dht_rd_index_o(dht_rd_index_o),
       .dht_rd_data_i (dht_rd_data_i),
       .dht_count_i   (dht_count_i),
-      .grp_valid_o   (hdr_valid),
-      .grp_byte_o    (hdr_byte),
-      .grp_last_o    (hdr_last),
-      .grp_tuser_o   (hdr_tuser)
+      .grp_valid_o   (jpeg_valid),
+      .grp_byte_o    (jpeg_byte),
+      .grp_last_o    (jpeg_last),
+      .grp_tuser_o   (jpeg_tuser)
   );
+
+  // a link frame header carries the code lengths once per table set
+  logic carry;
+
+  assign carry = !carried_q || set_changed_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carried_q <= 1'b0;
+    end else if (link_start) begin
+      carried_q <= 1'b1;
+    end else if (set_changed_i) begin
+      carried_q <= 1'b0;
+    end
+  end
+
+  jv_pack_link_hdr u_link_hdr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (link_start),
+      .room_i       (room),
+      .width_i      (desc_i.width),
+      .height_i     (desc_i.height),
+      .rows_i       (desc_i.rows_per_slice),
+      .frame_num_i  (desc_i.frame_num),
+      .set_id_i     (set_id_i),
+      .carry_i      (carry),
+      .busy_o       (link_busy),
+      .done_o       (link_issued),
+      .qt_rd_en_o   (link_qt_en),
+      .qt_rd_table_o(link_qt_table),
+      .qt_rd_index_o(link_qt_index),
+      .qt_rd_data_i (qt_rd_data_i),
+      .lk_valid_o   (link_lk_valid),
+      .lk_table_o   (link_lk_table),
+      .lk_symbol_o  (link_lk_symbol),
+      .lk_len_i     (lk_len_i),
+      .lk_perr_i    (lk_perr_i),
+      .grp_valid_o  (link_valid),
+      .grp_byte_o   (link_byte),
+      .grp_last_o   (link_last),
+      .grp_perr_o   (link_perr),
+      .grp_tuser_o  (link_tuser)
+  );
+
+  // one header writer runs at a time, selected by the frame's mode
+  assign hdr_busy = jpeg_busy || link_busy;
+  assign hdr_issued = jpeg_issued || link_issued;
+  assign hdr_valid = jpeg_valid || link_valid;
+  assign hdr_byte = link ? link_byte : jpeg_byte;
+  assign hdr_last = link ? link_last : jpeg_last;
+  assign hdr_tuser = link ? link_tuser : jpeg_tuser;
+  assign qt_rd_en_o = jpeg_qt_en || link_qt_en;
+  assign qt_rd_table_o = link ? link_qt_table : jpeg_qt_table;
+  assign qt_rd_index_o = link ? link_qt_index : jpeg_qt_index;
+
+  // the link header's reads end before the first symbol is taken
+  assign lk_valid_o = link_busy ? link_lk_valid : bits_lk_valid;
+  assign lk_table_o = link_busy ? link_lk_table : bits_lk_table;
+  assign lk_symbol_o = link_busy ? link_lk_symbol : bits_lk_symbol;
 
   jv_pack_bits u_bits (
       .clk_i         (clk_i),
@@ -142,12 +250,16 @@ module jv_pack
       .frame_num_i   (desc_i.frame_num),
       .open_i        (hdr_issued_q),
       .room_i        (room),
+      .link_i        (link),
+      .slice_open_i  (slice_open),
+      .slice_opened_i(slice_opened),
+      .abort_i       (link_perr),
       .sym_valid_i   (sym_valid_i),
       .sym_ready_o   (sym_ready_o),
       .sym_i         (sym_i),
-      .lk_valid_o    (lk_valid_o),
-      .lk_table_o    (lk_table_o),
-      .lk_symbol_o   (lk_symbol_o),
+      .lk_valid_o    (bits_lk_valid),
+      .lk_table_o    (bits_lk_table),
+      .lk_symbol_o   (bits_lk_symbol),
       .lk_code_i     (lk_code_i),
       .lk_len_i      (lk_len_i),
       .lk_perr_i     (lk_perr_i),
@@ -183,18 +295,46 @@ module jv_pack
     end
   end
 
+  jv_pack_link u_link (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .link_i       (link),
+      .frame_begin_i(frame_begin_i),
+      .frame_num_i  (desc_i.frame_num),
+      .set_id_i     (set_id_i),
+      .room_i       (room),
+      .grp_valid_i  (grp_valid),
+      .grp_data_i   (grp_data),
+      .grp_count_i  (grp_count),
+      .grp_last_i   (grp_last),
+      .grp_eoi_i    (grp_eoi),
+      .grp_perr_i   (link_perr),
+      .grp_tuser_i  (grp_tuser),
+      .grp_valid_o  (out_valid),
+      .grp_data_o   (out_data),
+      .grp_count_o  (out_count),
+      .grp_last_o   (out_last),
+      .grp_eoi_o    (out_eoi),
+      .grp_tuser_o  (out_tuser),
+      .open_o       (slice_open),
+      .opened_o     (slice_opened),
+      .idle_o       (link_idle)
+  );
+
   jv_pack_out #(
       .FIFO_DEPTH(FIFO_DEPTH),
-      .ROOM      (IN_FLIGHT)
+      .ROOM      (IN_FLIGHT),
+      .ROOM_LINK (IN_FLIGHT_LINK)
   ) u_out (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .grp_valid_i        (grp_valid),
-      .grp_data_i         (grp_data),
-      .grp_count_i        (grp_count),
-      .grp_last_i         (grp_last),
-      .grp_eoi_i          (grp_eoi),
-      .grp_tuser_i        (grp_tuser),
+      .link_i             (link),
+      .grp_valid_i        (out_valid),
+      .grp_data_i         (out_data),
+      .grp_count_i        (out_count),
+      .grp_last_i         (out_last),
+      .grp_eoi_i          (out_eoi),
+      .grp_tuser_i        (out_tuser),
       .room_o             (room),
       .idle_o             (out_idle),
       .bs_tvalid_o        (bs_tvalid_o),
@@ -253,7 +393,9 @@ module jv_pack
   // checks
   `JV_ASSERT_NEVER(sources_meet_a, hdr_valid && bits_valid)
   `JV_ASSERT(header_alone_a, !hdr_busy || !bits_busy)
-  `JV_ASSERT(begin_quiet_a, !frame_begin_i || (out_idle && !bits_busy && !hdr_busy))
+  `JV_ASSERT(begin_quiet_a, !frame_begin_i || (out_idle && !bits_busy && !hdr_busy && link_idle))
+  `JV_ASSERT_NEVER(headers_meet_a, jpeg_busy && link_busy)
+  `JV_ASSERT_NEVER(lookups_meet_a, link_lk_valid && bits_lk_valid)
   `JV_ASSERT(verdict_once_a, !(hdr_start && (hdr_busy || hdr_issued_q)))
   `JV_ASSERT(frame_done_once_a, !(frame_done_q && frame_over))
 

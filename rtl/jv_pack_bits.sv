@@ -17,6 +17,12 @@ module jv_pack_bits
     input logic                   open_i,
     input logic                   room_i,
 
+    // link frames, slice open for data, the pulse that opens it and a header parity error
+    input logic link_i,
+    input logic slice_open_i,
+    input logic slice_opened_i,
+    input logic abort_i,
+
     // symbols
     input  logic    sym_valid_i,
     output logic    sym_ready_o,
@@ -106,6 +112,7 @@ module jv_pack_bits
   logic term_q;
   logic closed_q;
   logic bubble_q;
+  logic closing_q;
   logic term_now;
 
   logic p1_valid_q;
@@ -123,8 +130,11 @@ module jv_pack_bits
     return kind == SK_ABORT || (kind == SK_ROW_END && frame_last);
   endfunction
 
-  // symbol intake
-  assign sym_ready_o = open_i && !closed_q && (abort_q || (room_i && !bubble_q));
+  // symbol intake, a link slice waits for the packet framing between slices
+  logic go;
+
+  assign go = !link_i || (slice_open_i && !closing_q);
+  assign sym_ready_o = open_i && !closed_q && (abort_q || (room_i && !bubble_q && go));
   assign accept = sym_valid_i && sym_ready_o;
   assign perr = p2_valid_q && p2_q.kind == SK_CODE && lk_perr_i;
   assign kill = abort_q || perr;
@@ -143,18 +153,25 @@ module jv_pack_bits
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_q  <= 1'b0;
-      term_q   <= 1'b0;
+      abort_q <= 1'b0;
+      term_q <= 1'b0;
       closed_q <= 1'b0;
       bubble_q <= 1'b0;
+      closing_q <= 1'b0;
     end else if (frame_begin_i) begin
-      abort_q  <= 1'b0;
-      term_q   <= 1'b0;
+      abort_q <= 1'b0;
+      term_q <= 1'b0;
       closed_q <= 1'b0;
       bubble_q <= 1'b0;
+      closing_q <= 1'b0;
     end else begin
-      if (perr) begin
+      if (perr || abort_i) begin
         abort_q <= 1'b1;
+      end
+      if (slice_opened_i) begin
+        closing_q <= 1'b0;
+      end else if (accept && !kill && link_i && sym_i.kind == SK_ROW_END) begin
+        closing_q <= 1'b1;
       end
       if (term_now) begin
         term_q   <= 1'b1;
@@ -169,7 +186,7 @@ module jv_pack_bits
     end
   end
 
-  assign abort_o = perr && !abort_q;
+  assign abort_o = (perr || abort_i) && !abort_q;
   assign aborted_o = abort_q;
   assign term_seen_o = term_q;
 
@@ -296,7 +313,7 @@ module jv_pack_bits
   always_comb begin
     group = '0;
     group.mcu_last = p4_q.mcu_last;
-    group.tuser.kind = PKT_JPEG_SLICE;
+    group.tuser.kind = link_i ? PKT_LINK_SLICE : PKT_JPEG_SLICE;
     group.tuser.frame_num = frame_num_i;
     group.tuser.slice = slice_q;
     if (p4_q.kind == IT_DATA) begin
@@ -309,7 +326,10 @@ module jv_pack_bits
     end else begin
       group.last = ends_packet;
       group.eoi  = ends_frame;
-      if (has_pad) begin
+      if (link_i) begin
+        group.data[0] = pad_byte;
+        group.count   = {2'b00, has_pad};
+      end else if (has_pad) begin
         group.data   = {8'h00, marker_code, MARKER, pad_byte};
         group.count  = 3'd3;
         group.marker = 4'b0110;
@@ -384,7 +404,7 @@ module jv_pack_bits
     stuff_counted = '0;
     for (int i = 0; i < 4; i++) begin
       position[i] = 3'(i) + stuff_count;
-      if (3'(i) < p5_q.count && p5_q.data[i] == MARKER && !p5_q.marker[i]) begin
+      if (!link_i && 3'(i) < p5_q.count && p5_q.data[i] == MARKER && !p5_q.marker[i]) begin
         stuff_count = stuff_count + 1'b1;
         if (p5_q.counted[i]) begin
           stuff_counted = stuff_counted + 1'b1;
@@ -469,6 +489,10 @@ module jv_pack_bits
   `JV_ASSERT(extra_len_a, !carries_extra || sym_i.extra_len <= CLEN_W'(EXTRA_W))
   `JV_ASSERT(nbits_a, !p4_valid_q || p4_q.nbits <= NBITS_W'(WORD_W))
   `JV_ASSERT(group_count_a, !grp_valid_q || grp_count_q <= COUNT_W'(GROUP_N))
+  `JV_ASSERT(
+      link_row_end_a,
+      !(accept && link_i && sym_i.kind == SK_ROW_END) || sym_i.slice_last || sym_i.frame_last)
+  `JV_ASSERT(link_abort_a, !abort_i || link_i)
 
 `ifndef SYNTHESIS
   // no bit lost: bits into the accumulator equal bytes out plus the open bits

@@ -5,10 +5,12 @@ module jv_pack_out
 #(
     parameter  int unsigned FIFO_DEPTH = 16,
     parameter  int unsigned ROOM       = 8,
+    parameter  int unsigned ROOM_LINK  = 9,
     localparam int unsigned COUNT_W    = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic link_i,
 
     // byte groups
     input  logic                         grp_valid_i,
@@ -157,8 +159,8 @@ module jv_pack_out
       .count_o    (fifo_count)
   );
 
-  // every cycle in flight upstream can push one word
-  assign room_o = fifo_count <= FIFO_CNT_W'(FIFO_DEPTH - ROOM);
+  // every cycle in flight upstream can push one word, and the link framing adds a cycle
+  assign room_o = fifo_count <= FIFO_CNT_W'(FIFO_DEPTH - (link_i ? ROOM_LINK : ROOM));
   assign idle_o = fill_q == '0 && !flush_q && fifo_count == '0;
 
   assign bs_tdata_o = head.data;
@@ -174,8 +176,12 @@ module jv_pack_out
   logic slice_valid_q;
   logic [CNT_W-1:0] slice_bytes_q;
   logic [CNT_W-1:0] bytes_next;
+  logic head_header;
+  logic head_slice;
 
-  assign bytes_next = bytes_q + CNT_W'(head.bytes);
+  assign bytes_next  = bytes_q + CNT_W'(head.bytes);
+  assign head_header = head.tuser.kind == PKT_JPEG_HEADER || head.tuser.kind == PKT_LINK_HEADER;
+  assign head_slice  = head.tuser.kind == PKT_JPEG_SLICE || head.tuser.kind == PKT_LINK_SLICE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,10 +191,10 @@ module jv_pack_out
       slice_valid_q <= 1'b0;
       slice_bytes_q <= '0;
     end else begin
-      hdr_left_q    <= pop && head.last && head.tuser.kind == PKT_JPEG_HEADER;
+      hdr_left_q    <= pop && head.last && head_header;
       eoi_left_q    <= pop && head.last && head.eoi;
-      slice_valid_q <= pop && head.last && head.tuser.kind == PKT_JPEG_SLICE;
-      if (pop && head.tuser.kind == PKT_JPEG_SLICE) begin
+      slice_valid_q <= pop && head.last && head_slice;
+      if (pop && head_slice) begin
         bytes_q <= head.last ? '0 : bytes_next;
         if (head.last) begin
           slice_bytes_q <= bytes_next;

@@ -100,7 +100,6 @@ package jv_pkg;
   localparam int unsigned LINK_BEATS = 3 * PART_BEATS;
   localparam int unsigned MV_W = 16;
   localparam int unsigned MVD_W = 10;
-  localparam int unsigned MVD_CAT_W = 4;
   localparam int unsigned RESID_W = PIX_W + 1;
   localparam int unsigned DEQ_W = 13;
   localparam int unsigned INV_H_W = 20;
@@ -127,7 +126,6 @@ package jv_pkg;
   localparam logic [SYM_W-1:0] SIDE_MVD_BASE = 8'd8;
 
   // reference buffers and write bursts
-  localparam int unsigned REF_BASE_SHIFT = 8;
   localparam int unsigned REF_STRIDE_LSB = 8;
   localparam int unsigned REF_STRIDE_W = 32 - REF_STRIDE_LSB;
   localparam int unsigned REF_CHROMA_LSB = 7;
@@ -181,8 +179,6 @@ package jv_pkg;
   localparam int unsigned REFRESH_W = 8;
   localparam int unsigned RANGE_W = 8;
   localparam int unsigned VRANGE_VERTICAL_LSB = 16;
-  localparam int unsigned STATUS_REF_BUF_BIT = 6;
-  localparam int unsigned STATUS_INTRA_REQ_BIT = 7;
 
   typedef enum logic [0:0] {
     MODE_JPEG = 1'b0,

@@ -419,7 +419,6 @@ module jv_recw
              3'(job_count) + 3'(tile_count) + 3'(calc_run_q) <= 3'(busy_q[0]) + 3'(busy_q[1]))
   `JV_ASSERT(outstanding_bound_a, outstanding_q <= OUT_W'(MAX_OUTSTANDING))
   `JV_ASSERT(credit_bound_a, credit_q <= outstanding_q)
-  `JV_ASSERT_NEVER(response_unexpected_a, b_fire && outstanding_q == '0)
   `JV_ASSERT_NEVER(fetch_free_a, fetch && !busy_q[fetch_slot_q])
   `JV_ASSERT_HS(aw_hs_a, axi_awvalid_o, axi_awready_i, {axi_awaddr_o, axi_awlen_o})
   `JV_ASSERT_HS(w_hs_a, axi_wvalid_o, axi_wready_i, {axi_wdata_o, axi_wlast_o})

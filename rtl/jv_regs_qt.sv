@@ -25,7 +25,8 @@ module jv_regs_qt
     input  logic                             qcol_rd_table_i,
     input  logic [      UV_W-1:0]            qcol_rd_col_i,
     output logic [           7:0][  Q_W-1:0] qcol_rd_data_o,
-    output logic                             min_ok_o
+    output logic                             min_ok_o,
+    output logic [           1:0][  Q_W-1:0] dc_o
 );
 
   localparam int unsigned QT_DEPTH = 2 ** QT_IDX_W;
@@ -123,6 +124,19 @@ module jv_regs_qt
   end
 
   assign min_ok_o = min_ok_q;
+
+  // dc entries of both tables of each bank, for the link-mode fallback
+  logic [1:0][1:0][Q_W-1:0] dc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_q <= {4{Q_W'(1)}};
+    end else if (wr_en_i && wr_index_i[COEF_IDX_W-1:0] == '0) begin
+      dc_q[wr_index_i[QT_IDX_W-1]][wr_index_i[COEF_IDX_W]] <= wr_q_i;
+    end
+  end
+
+  assign dc_o = dc_q[bank_i];
 
   // checks
   `JV_ASSERT_KNOWN(wr_en_known_a, wr_en_i)

@@ -100,7 +100,9 @@ module jv_sym
     `JV_ASSERT_NEVER(port_conflict_a, write && read)
   end
 
-  // slot reader
+  // slot reader, a link frame is always in the 4:2:0 block order
+  logic link;
+  jv_chroma_e chroma;
   logic [1:0] entry_full;
   logic wr_valid;
   logic wr_entry;
@@ -111,10 +113,14 @@ module jv_sym
   jv_block_meta_t wr_meta_data;
   logic wr_done;
 
+  assign link   = desc_i.mode == MODE_LINK;
+  assign chroma = link ? CF_420 : desc_i.chroma;
+
   jv_sym_load u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .chroma_i      (desc_i.chroma),
+      .chroma_i      (chroma),
+      .link_i        (link),
       .mcu_valid_i   (!free_q[load_slot_q]),
       .mcu_i         (info_q[load_slot_q]),
       .mcu_done_o    (load_done),

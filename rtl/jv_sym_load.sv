@@ -7,6 +7,7 @@ module jv_sym_load
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  jv_chroma_e                              chroma_i,
+    input  logic                                    link_i,
     input  logic                                    mcu_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // the slot index is implied by the reader's turn
@@ -44,6 +45,9 @@ module jv_sym_load
   logic [BLK_W-1:0] block_q;
   logic [2:0] u_q;
   logic entry_q;
+  jv_side_t side_q;
+  logic [SIDE_IDX_W-1:0] side_last_q;
+  logic skip;
   logic [BLK_W-1:0] last_block;
   logic no_data;
   logic dc_only;
@@ -51,9 +55,11 @@ module jv_sym_load
   logic issue;
   logic issue_last;
 
-  assign last_block = kind_q == MCU_ABORT ? '0 : blocks_per_mcu(chroma_i) - 1'b1;
-  assign no_data = kind_q == MCU_FILL || kind_q == MCU_ABORT;
-  assign dc_only = kind_q != MCU_CODED;
+  // a skip MB is its side symbols alone, carried by one empty block
+  assign skip = link_i && kind_q != MCU_ABORT && side_q.mb_type == MB_SKIP;
+  assign last_block = kind_q == MCU_ABORT || skip ? '0 : blocks_per_mcu(chroma_i) - 1'b1;
+  assign no_data = kind_q == MCU_FILL || kind_q == MCU_ABORT || skip;
+  assign dc_only = kind_q != MCU_CODED || (link_i && side_q.mb_type inside {MB_SKIP, MB_FALLBACK});
   assign block_last_u = dc_only || u_q == LAST_U;
   assign issue = state_q == L_READ && (u_q != '0 || !entry_full_i[entry_q]);
   assign issue_last = issue && block_last_u && block_q == last_block;
@@ -96,12 +102,34 @@ module jv_sym_load
     end
   end
 
+  // side information, a fill or fallback commit is a fallback MB whatever its type says
+  jv_side_t side;
+  logic [SIDE_IDX_W-1:0] side_last;
+
+  always_comb begin
+    side = '0;
+    side.mb_type = mcu_i.kind == MCU_CODED ? mcu_i.mb_type : MB_FALLBACK;
+    side.mvd_x_size = value_size(DIFF_W'(mcu_i.mvd_x));
+    side.mvd_x_bits = MVD_W'(value_bits(DIFF_W'(mcu_i.mvd_x), side.mvd_x_size));
+    side.mvd_y_size = value_size(DIFF_W'(mcu_i.mvd_y));
+    side.mvd_y_bits = MVD_W'(value_bits(DIFF_W'(mcu_i.mvd_y), side.mvd_y_size));
+    side.modes = mcu_i.modes;
+    unique case (side.mb_type)
+      MB_INTER: side_last = SIDE_IDX_W'(2);
+      MB_INTRA: side_last = SIDE_IDX_W'(LUMA_BLOCKS);
+      default:  side_last = '0;
+    endcase
+  end
+
+  // a link slice closes like a row, without a marker
   always_ff @(posedge clk_i) begin
     if (state_q == L_IDLE && mcu_valid_i) begin
       kind_q <= mcu_i.kind;
-      last_in_row_q <= mcu_i.last_in_row;
+      last_in_row_q <= link_i ? mcu_i.last_in_slice : mcu_i.last_in_row;
       last_in_slice_q <= mcu_i.last_in_slice;
       last_in_frame_q <= mcu_i.last_in_frame;
+      side_q <= side;
+      side_last_q <= side_last;
     end
   end
 
@@ -144,20 +172,26 @@ module jv_sym_load
           last_block: block_q == last_block,
           last_in_row: last_in_row_q,
           last_in_slice: last_in_slice_q,
-          last_in_frame: last_in_frame_q
+          last_in_frame: last_in_frame_q,
+          side_first: link_i && kind_q != MCU_ABORT && block_q == '0,
+          side_only: skip,
+          side_last: side_last_q,
+          side: side_q
       };
     end
   end
 
-  // dc predictors, cleared at every row start
+  // dc predictors, cleared at every row start, and unused by link MBs, which code q(0) itself
   logic [NUM_COMPONENTS-1:0][COEF_W-1:0] pred_q;
+  logic [COEF_W-1:0] pred;
   logic dc_write;
   logic signed [DIFF_W-1:0] dc_diff;
   logic [SIZE_W-1:0] dc_size;
 
+  assign pred = link_i ? '0 : pred_q[data_comp_q];
   assign dc_write = data_valid_q && data_first_q && data_u_q == '0 && !data_no_data_q;
-  assign dc_diff  = DIFF_W'($signed(rd_data_i[0])) - DIFF_W'($signed(pred_q[data_comp_q]));
-  assign dc_size  = value_size(dc_diff);
+  assign dc_diff = DIFF_W'($signed(rd_data_i[0])) - DIFF_W'($signed(pred));
+  assign dc_size = value_size(dc_diff);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

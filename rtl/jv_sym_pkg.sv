@@ -89,15 +89,31 @@ package jv_sym_pkg;
     COMP_CR = 2'd2
   } jv_comp_e;
 
+  // side information of a link MB, taken at its start
+  localparam int unsigned SIDE_IDX_W = 3;
+
+  typedef struct packed {
+    jv_mb_type_e                      mb_type;
+    logic [SIZE_W-1:0]                mvd_x_size;
+    logic [MVD_W-1:0]                 mvd_x_bits;
+    logic [SIZE_W-1:0]                mvd_y_size;
+    logic [MVD_W-1:0]                 mvd_y_bits;
+    jv_intra_mode_e [LUMA_BLOCKS-1:0] modes;
+  } jv_side_t;
+
   // one block handed from the slot reader to the scanner
   typedef struct packed {
-    logic frame_abort;
-    logic chroma;
-    logic dc_only;
-    logic last_block;
-    logic last_in_row;
-    logic last_in_slice;
-    logic last_in_frame;
+    logic                  frame_abort;
+    logic                  chroma;
+    logic                  dc_only;
+    logic                  last_block;
+    logic                  last_in_row;
+    logic                  last_in_slice;
+    logic                  last_in_frame;
+    logic                  side_first;
+    logic                  side_only;
+    logic [SIDE_IDX_W-1:0] side_last;
+    jv_side_t              side;
   } jv_block_meta_t;
 
   // category of a value, the bit length of its magnitude
@@ -139,6 +155,30 @@ package jv_sym_pkg;
       end
     end
     return index[0];
+  endfunction
+
+  // side symbol at a position of the MB's side information
+  function automatic jv_sym_t side_symbol(jv_side_t side, logic [SIDE_IDX_W-1:0] index);
+    jv_sym_t symbol;
+    symbol = '0;
+    symbol.kind = SK_CODE;
+    symbol.table_id = TBL_SIDE;
+    if (index == '0) begin
+      symbol.symbol = SIDE_TYPE_BASE + SYM_W'(side.mb_type);
+    end else if (side.mb_type == MB_INTER) begin
+      if (index == SIDE_IDX_W'(1)) begin
+        symbol.symbol = SIDE_MVD_BASE + SYM_W'(side.mvd_x_size);
+        symbol.extra = EXTRA_W'(side.mvd_x_bits);
+        symbol.extra_len = CLEN_W'(side.mvd_x_size);
+      end else begin
+        symbol.symbol = SIDE_MVD_BASE + SYM_W'(side.mvd_y_size);
+        symbol.extra = EXTRA_W'(side.mvd_y_bits);
+        symbol.extra_len = CLEN_W'(side.mvd_y_size);
+      end
+    end else begin
+      symbol.symbol = SIDE_MODE_BASE + SYM_W'(side.modes[2'(index-1'b1)]);
+    end
+    return symbol;
   endfunction
 
   // component of a block in coding order

@@ -101,6 +101,8 @@ module jv_sym_scan
   logic row_slice_last_q;
   logic row_frame_last_q;
   logic end_pending_q;
+  logic [SIDE_IDX_W-1:0] side_q;
+  logic side_done_q;
 
   // output registers
   logic sym_valid_q;
@@ -123,11 +125,17 @@ module jv_sym_scan
   logic emit_code;
   logic block_end;
   logic abort_block;
+  logic side_now;
+  logic side_end;
   jv_sym_t symbol;
 
   assign next_pos = lowest_one(left_q);
   assign run_end = {1'b0, pos_q} + (POS_W + 1)'(ZRL_RUN);
   assign zrl = {1'b0, next_pos} > run_end;
+
+  // the side symbols of a link MB come before its first block
+  assign side_now = phase_q == PH_DC && meta.side_first && !meta.frame_abort && !side_done_q;
+  assign side_end = side_q == meta.side_last;
 
   always_comb begin
     symbol = '{
@@ -152,6 +160,12 @@ module jv_sym_scan
             symbol.slice_last = 1'b1;
             symbol.frame_last = 1'b1;
             emit = sym_room;
+          end else if (side_now) begin
+            symbol = side_symbol(meta.side, side_q);
+            emit = sym_room && hist_room;
+            emit_code = emit;
+            block_end = side_end && meta.side_only;
+            symbol.mcu_last = block_end && meta.last_block;
           end else begin
             symbol.table_id = meta.chroma ? TBL_DC_CHROMA : TBL_DC_LUMA;
             symbol.symbol = SYM_W'(sizes[0]);
@@ -199,13 +213,19 @@ module jv_sym_scan
       pos_q <= '0;
       row_slice_last_q <= 1'b0;
       row_frame_last_q <= 1'b0;
+      side_q <= '0;
+      side_done_q <= 1'b0;
     end else if (emit) begin
       unique case (phase_q)
         PH_DC: begin
-          if (!meta.frame_abort) begin
+          if (side_now) begin
+            side_q <= side_end ? '0 : side_q + 1'b1;
+            side_done_q <= side_end && !meta.side_only;
+          end else if (!meta.frame_abort) begin
             phase_q <= PH_AC;
-            left_q  <= meta.dc_only ? '0 : nonzero;
-            pos_q   <= '0;
+            left_q <= meta.dc_only ? '0 : nonzero;
+            pos_q <= '0;
+            side_done_q <= 1'b0;
           end
         end
         PH_AC: begin
@@ -215,14 +235,14 @@ module jv_sym_scan
             left_q[next_pos] <= 1'b0;
             pos_q <= next_pos;
           end
-          if (block_end) begin
-            phase_q <= meta.last_block && meta.last_in_row ? PH_ROW_END : PH_DC;
-            row_slice_last_q <= meta.last_in_slice;
-            row_frame_last_q <= meta.last_in_frame;
-          end
         end
         default: phase_q <= PH_DC;
       endcase
+      if (block_end) begin
+        phase_q <= meta.last_block && meta.last_in_row ? PH_ROW_END : PH_DC;
+        row_slice_last_q <= meta.last_in_slice;
+        row_frame_last_q <= meta.last_in_frame;
+      end
       if (release_entry) begin
         read_entry_q <= !read_entry_q;
       end
@@ -290,6 +310,8 @@ module jv_sym_scan
   `JV_ASSERT_NEVER(emit_stalled_a, emit && !sym_room)
   `JV_ASSERT_NEVER(hist_stalled_a, emit_code && !hist_room)
   `JV_ASSERT_NEVER(frame_end_overlap_a, hist_frame_end_o && emit_code)
+  `JV_ASSERT_NEVER(side_range_a, side_now && side_q > meta.side_last)
+  `JV_ASSERT_NEVER(side_left_a, phase_q != PH_DC && (side_q != '0 || side_done_q))
   `JV_COVER(back_to_back_c, sym_valid_o && sym_ready_i ##1 sym_valid_o && sym_ready_i)
 
 endmodule

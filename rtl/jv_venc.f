@@ -2,6 +2,7 @@
 jv_pkg.sv
 jv_sym_pkg.sv
 jv_ram_pkg.sv
+jv_intra_pkg.sv
 jv_ram_1p.sv
 jv_ram_1r1w.sv
 jv_fifo.sv
@@ -11,11 +12,26 @@ jv_regs_qt.sv
 jv_regs.sv
 jv_mbuf.sv
 jv_md_count.sv
+jv_md_bits.sv
+jv_md_ssd.sv
+jv_md_cand.sv
+jv_md_frame.sv
+jv_md_decide.sv
+jv_md_link.sv
 jv_md_feed.sv
 jv_md_guard.sv
 jv_md.sv
 jv_xfm_row.sv
 jv_xfm_quant.sv
+jv_xfm_dequant.sv
+jv_xfm_idct.sv
+jv_xfm_inverse.sv
+jv_intra_pred.sv
+jv_intra_neighbors.sv
+jv_intra_sad.sv
+jv_intra_line.sv
+jv_intra.sv
+jv_recw.sv
 jv_xfm.sv
 jv_sym_load.sv
 jv_sym_scan.sv
@@ -37,6 +53,9 @@ jv_huff_tbl.sv
 jv_huff.sv
 jv_pack_bits.sv
 jv_pack_hdr.sv
+jv_pack_link_hdr.sv
+jv_pack_crc.sv
+jv_pack_link.sv
 jv_pack_out.sv
 jv_pack.sv
 jv_venc.sv

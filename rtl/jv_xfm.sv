@@ -3,19 +3,27 @@
 module jv_xfm
   import jv_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          in_valid_i,
-    input  logic        [7:0][ PIX_W-1:0] in_row_i,
-    input  jv_xfm_tag_t                   in_tag_i,
-    output logic                          out_valid_o,
-    output logic        [7:0][COEF_W-1:0] out_col_o,
-    output logic        [2:0]             out_u_o,
-    output jv_xfm_tag_t                   out_tag_o,
-    output logic                          rcp_rd_en_o,
-    output logic                          rcp_rd_table_o,
-    output logic        [2:0]             rcp_rd_col_o,
-    input  logic        [7:0][ RCP_W-1:0] rcp_rd_data_i
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           in_valid_i,
+    input  logic        [7:0][RESID_W-1:0] in_row_i,
+    input  jv_xfm_tag_t                    in_tag_i,
+    output logic                           out_valid_o,
+    output logic        [7:0][ COEF_W-1:0] out_col_o,
+    output logic        [2:0]              out_u_o,
+    output jv_xfm_tag_t                    out_tag_o,
+    output logic                           inv_valid_o,
+    output logic        [7:0][  INV_W-1:0] inv_row_o,
+    output logic        [2:0]              inv_y_o,
+    output jv_xfm_tag_t                    inv_tag_o,
+    output logic                           rcp_rd_en_o,
+    output logic                           rcp_rd_table_o,
+    output logic        [2:0]              rcp_rd_col_o,
+    input  logic        [7:0][  RCP_W-1:0] rcp_rd_data_i,
+    output logic                           qcol_rd_en_o,
+    output logic                           qcol_rd_table_o,
+    output logic        [2:0]              qcol_rd_col_o,
+    input  logic        [7:0][    Q_W-1:0] qcol_rd_data_i
 );
 
   localparam int unsigned ROW_SHIFT = 9;
@@ -31,10 +39,11 @@ module jv_xfm
 
   localparam int unsigned META_W = $bits(meta_t);
 
-  // row count and level shift
+  localparam logic signed [RESID_W-1:0] RESID_MIN = {1'b1, {(RESID_W - 1) {1'b0}}};
+
+  // row count
   logic [2:0] in_row_q;
   jv_xfm_tag_t block_tag_q;
-  logic [7:0][PIX_W-1:0] shifted;
   meta_t row_meta_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,12 +60,6 @@ module jv_xfm
     end
   end
 
-  always_comb begin
-    for (int x = 0; x < 8; x++) begin
-      shifted[x] = {~in_row_i[x][PIX_W-1], in_row_i[x][PIX_W-2:0]};
-    end
-  end
-
   assign row_meta_in = '{index: in_row_q, tag: in_tag_i};
 
   // row pass
@@ -65,7 +68,7 @@ module jv_xfm
   logic [7:0][DCT_R_W-1:0] row_data;
 
   jv_xfm_row #(
-      .IN_W  (PIX_W),
+      .IN_W  (RESID_W),
       .OUT_W (DCT_R_W),
       .SHIFT (ROW_SHIFT),
       .META_W(META_W)
@@ -74,7 +77,7 @@ module jv_xfm
       .rst_ni (rst_ni),
       .valid_i(in_valid_i),
       .meta_i (row_meta_in),
-      .data_i (shifted),
+      .data_i (in_row_i),
       .valid_o(row_valid),
       .meta_o (row_meta),
       .data_o (row_data)
@@ -228,6 +231,42 @@ module jv_xfm
   assign out_u_o   = out_meta.index;
   assign out_tag_o = out_meta.tag;
 
+  // quantization entry read
+  // entries of an inverse block are read with its column entering the quantizer and are
+  // registered in the dequantizer, beside the quantized column
+  logic qcol_returned_q;
+  logic inverse_valid;
+
+  assign qcol_rd_en_o = coef_valid_q && coef_meta_q.tag.inverse;
+  assign qcol_rd_table_o = coef_meta_q.tag.chroma;
+  assign qcol_rd_col_o = coef_meta_q.index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qcol_returned_q <= 1'b0;
+    end else begin
+      qcol_returned_q <= qcol_rd_en_o;
+    end
+  end
+
+  // dequantizer and inverse transform
+  assign inverse_valid = out_valid_o && out_meta.tag.inverse;
+
+  jv_xfm_inverse u_inverse (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entry_valid_i(qcol_returned_q),
+      .entry_i      (qcol_rd_data_i),
+      .valid_i      (inverse_valid),
+      .u_i          (out_meta.index),
+      .tag_i        (out_meta.tag),
+      .q_i          (out_col_o),
+      .inv_valid_o  (inv_valid_o),
+      .inv_row_o    (inv_row_o),
+      .inv_y_o      (inv_y_o),
+      .inv_tag_o    (inv_tag_o)
+  );
+
   // checks
   logic [2:0] write_row_q;
 
@@ -240,6 +279,8 @@ module jv_xfm
   end
 
   `JV_ASSERT(in_tag_stable_a, in_valid_i && in_row_q != '0 |-> in_tag_i == block_tag_q)
+  `JV_ASSERT(qcol_ahead_a, inverse_valid == $past(qcol_returned_q))
+  `JV_ASSERT(qcol_column_a, out_valid_o && out_tag_o.inverse |-> out_u_o == $past(qcol_rd_col_o, 2))
   `JV_ASSERT(row_order_a, row_valid |-> row_meta.index == write_row_q)
   `JV_ASSERT(bank_free_a, block_done |-> !read_active_q || read_column_q == LAST)
   `JV_ASSERT(rcp_ahead_a, column_valid == $past(rcp_rd_en_o))
@@ -250,5 +291,10 @@ module jv_xfm
   `JV_ASSERT(out_tag_a, out_valid_o && out_u_o != LAST |=> out_tag_o == $past(out_tag_o))
   `JV_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
   `JV_ASSERT_KNOWN(rcp_rd_en_known_a, rcp_rd_en_o)
+  `JV_ASSERT_KNOWN(qcol_rd_en_known_a, qcol_rd_en_o)
+
+  for (genvar x = 0; x < 8; x++) begin : g_check
+    `JV_ASSERT(in_range_a, in_valid_i |-> in_row_i[x] != RESID_MIN)
+  end
 
 endmodule

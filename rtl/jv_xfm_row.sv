@@ -3,7 +3,7 @@
 module jv_xfm_row
   import jv_pkg::*;
 #(
-    parameter int unsigned IN_W   = PIX_W,
+    parameter int unsigned IN_W   = RESID_W,
     parameter int unsigned OUT_W  = DCT_R_W,
     parameter int unsigned SHIFT  = 9,
     parameter int unsigned META_W = 1

@@ -805,19 +805,22 @@ class SizeLimits(CornerTest):
 
 @pyuvm.test()
 class LinkModeRejected(CornerTest):
-    """A frame with CTRL.MODE set to the link mode is rejected in this release, whatever else it holds."""
+    """A link frame with a quantization entry below 2, or in a chroma format other than 4:2:0, is rejected."""
 
     watchdog_cycles = 200_000
 
     async def body(self):
         await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
         banks = self.banks(80)
-        await self.program_qt(banks)
         self.bs.set_backpressure("random")
-        for chroma, width, height in ((1, 32, 16), (0, 16, 8)):
-            # records of the frame's own shape, so that only the mode decides
+        for chroma, width, height, low_entry in ((1, 32, 16, True), (0, 16, 8, False)):
+            tables = [list(table) for table in banks[0]]
+            if low_entry:
+                tables[1][9] = 1
+            await self.program_qt([tables, banks[1]])
+            # records of the frame's own shape, so that only the link-mode rules decide
             spec = ModeSpec(width, height, chroma, rows_per_slice=1, mode=regs.MODE_LINK, content="random",
-                            rng=self.np_rng, qtables=banks[0])
+                            rng=self.np_rng, qtables=tables)
             label = f"link mode {spec.label()}"
             await self.program_ctrl(spec)
             before = len(self.bs.packets)
@@ -833,7 +836,7 @@ class LinkModeRejected(CornerTest):
 
             # the next JPEG frame is coded as usual
             spec = FrameSpec(width, height, chroma, rows_per_slice=1, content="random", rng=self.np_rng,
-                             qtables=banks[0])
+                             qtables=tables)
             await self.coded_frame(spec, f"JPEG frame after {label}")
             await self.soft_events(f"JPEG frame after {label}")
         self.final_check()

@@ -112,12 +112,14 @@ def jpeg_of(packets):
 
 
 class VencEnv(uvm_env):
+    axi_agent = AxiWriteResponder
+
     def build_phase(self):
         self.apb = ApbAgent("apb", self)
         self.rec = RecordAgent("rec", self)
         self.bs = BitstreamAgent("bs", self)
         self.loss = LossAgent("loss", self)
-        self.axi = AxiWriteResponder("axi", self)
+        self.axi = self.axi_agent("axi", self)
         self.scoreboard = Scoreboard("scoreboard", self)
 
     def connect_phase(self):
@@ -128,9 +130,10 @@ class VencTest(uvm_test):
     """Clock, reset, watchdog, register and model helpers shared by every top-level test."""
 
     watchdog_cycles = 200_000
+    env_class = VencEnv
 
     def build_phase(self):
-        self.env = VencEnv("env", self)
+        self.env = self.env_class("env", self)
         self.dut = cocotb.top
         seed = test_seed(type(self).__name__)
         self.rng = random.Random(seed)

@@ -5,7 +5,7 @@ from pathlib import Path
 
 from pyuvm import uvm_subscriber
 
-PACKET_KINDS = {0: "header", 1: "slice"}
+PACKET_KINDS = {0: "header", 1: "slice", 2: "link header", 3: "link slice"}
 
 
 def describe_tuser(tuser):

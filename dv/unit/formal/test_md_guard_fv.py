@@ -38,7 +38,8 @@ ANNEX_K_ZRL = (11, 10)
 DESC_FIELDS = (("mode", 1), ("chroma", 2), ("adapt_en", 1), ("qbank", 1), ("width", 13),
                ("height", 13), ("mcu_cols", 10), ("mcu_rows", 10), ("rows_per_slice", 10),
                ("budget", 32), ("lambda", 16), ("refresh_w", 8), ("hrange", 8), ("vrange", 8),
-               ("frame_num", 16), ("valid", 1))
+               ("frame_num", 16), ("ref_base0", 32), ("ref_base1", 32), ("ref_stride", 24),
+               ("ref_chroma", 25), ("valid", 1))
 JOB_FIELDS = (("kind", 2), ("slot", 1), ("mcu_x", 10), ("mcu_y", 10), ("first_in_slice", 1),
               ("last_in_row", 1), ("last_in_slice", 1), ("last_in_frame", 1), ("mv_x", 16),
               ("mv_y", 16))
@@ -225,7 +226,7 @@ class Environment:
         dut = self.dut
         for name in ("frame_begin_i", "res_valid_i", "pk_drop_i", "pk_mcu_done_i",
                      "pk_data_bits_i", "cs_commit_ready_i", "len_rd_len_i", "res_job_i",
-                     "res_coded_i", "res_fallback_i"):
+                     "res_coded_i", "res_fallback_i", "qt_min_ok_i"):
             getattr(dut, name).value = 0
         self.load(Frame(self.rng, self.default))
 
@@ -374,7 +375,7 @@ class Environment:
         taken = offer and bool(int(dut.res_ready.value))
         commit_kind = None
         if commit_ready and int(dut.commit_valid.value):
-            commit_kind = (int(dut.commit_info.value) >> 5) & 3
+            commit_kind = (int(dut.commit_info.value) >> 35) & 3
         self.edge = (taken, commit_kind, report)
 
 

@@ -2,10 +2,12 @@
 
 It covers the frame-header packet ("Frame-header segments"), the slice packets with 0xFF stuffing,
 padding with ones and restart markers ("Bitstream packets"), the data bit count D ("Rate guard")
-and the end of a frame after a parity error ("Errors").
+and the end of a frame after a parity error ("Errors"), and the link mode's frame-header and slice
+packets with their CRC-32 ("Link mode", sections "Packets" and "Errors in the link mode").
 """
 
 import heapq
+import zlib
 from dataclasses import dataclass
 
 # symbol kinds and tables as in the unit interface manual
@@ -356,3 +358,103 @@ def jpeg_frame(rng, chroma, width, height, rows_per_slice, density=0.2):
         slice_last = (row + 1) % rows_per_slice == 0 or last_row
         symbols.append(Sym(SK_ROW_END, slice_last=slice_last, frame_last=last_row))
     return symbols, blocks
+
+
+# link mode packets ("Link mode", sections "Macroblock syntax" and "Packets")
+
+TABLE_SIDE = 4
+PKT_LINK_HEADER = 2
+PKT_LINK_SLICE = 3
+SIDE_ALPHABET = tuple(range(64))
+LINK_ALPHABETS = ALPHABETS + (SIDE_ALPHABET,)
+
+# every code length of a set, in the order of the frame-header packet
+LENGTH_ORDER = tuple((table, symbol) for table in range(5) for symbol in sorted(LINK_ALPHABETS[table]))
+
+
+class LinkTableSet(TableSet):
+    """Four JPEG tables and the side table, each covering its whole alphabet."""
+
+    def __init__(self, tables, side):
+        super().__init__(tables)
+        self.tables.append((list(side[0]), list(side[1])))
+        self.codes.append(canonical_codes(*side))
+        for table, alphabet in enumerate(LINK_ALPHABETS):
+            assert set(self.codes[table]) == set(alphabet), f"table {table} does not cover its alphabet"
+
+    def lengths(self):
+        return [self.codes[table][symbol][1] for table, symbol in LENGTH_ORDER]
+
+
+def default_side_table():
+    """The built-in side table codes symbol s as the 7-bit value s."""
+    bits = [0] * 16
+    bits[6] = 64
+    return bits, list(range(64))
+
+
+def with_crc(data):
+    return bytes(data) + zlib.crc32(bytes(data)).to_bytes(4, "big")
+
+
+def link_header_bytes(frame, width, height, rows, qt_tables, set_id, lengths):
+    """The link frame-header packet, qt_tables in natural order, lengths None when not carried."""
+    out = bytearray(b"\x4A\x56\x00")
+    for value in (frame, width, height, rows):
+        out += value.to_bytes(2, "big")
+    for table in (0, 1):
+        out.extend(qt_tables[table][ZIGZAG[i]] for i in range(64))
+    out.append(set_id)
+    out.append(0 if lengths is None else 1)
+    if lengths is not None:
+        out.extend(lengths)
+    return with_crc(out)
+
+
+def pack_link_frame(symbols, table_set, frame, set_id, abort_at=None):
+    """Slice packets of one link frame: MB bits MSB first without stuffing, ones padding, length, CRC.
+
+    abort_at is the position in symbols of the SK_CODE symbol whose look-up fails parity.
+    """
+    result = FrameResult()
+    slice_index = 0
+    bits = []
+    data_bits = 0
+
+    def close():
+        nonlocal bits, slice_index, data_bits
+        if len(bits) % 8:
+            bits.extend([1] * (8 - len(bits) % 8))
+        body = bytes(int("".join(str(b) for b in bits[i:i + 8]), 2) for i in range(0, len(bits), 8))
+        head = b"\x4A\x56\x01" + frame.to_bytes(2, "big") + slice_index.to_bytes(2, "big") + bytes([set_id])
+        packet = with_crc(head + body + len(body).to_bytes(4, "big"))
+        result.packets.append((tuser(PKT_LINK_SLICE, frame, slice_index), packet))
+        slice_index += 1
+        bits = []
+        data_bits = 0
+
+    for position, sym in enumerate(symbols):
+        if sym.kind == SK_ABORT:
+            raise ValueError("SK_ABORT in a stream without a parity error")
+        if sym.kind == SK_ROW_END:
+            assert sym.slice_last or sym.frame_last, "a link row end closes a slice"
+            close()
+            if sym.frame_last:
+                break
+            continue
+        if position == abort_at:
+            assert sym.kind == SK_CODE
+            close()
+            result.aborted = True
+            break
+        value, length = 0, 0
+        if sym.kind == SK_CODE:
+            value, length = table_set.codes[sym.table][sym.symbol]
+        value = (value << sym.extra_len) | (sym.extra & ((1 << sym.extra_len) - 1))
+        length += sym.extra_len
+        if length:
+            bits.extend(int(c) for c in format(value, f"0{length}b"))
+        data_bits += length
+        if sym.mcu_last:
+            result.data_bits.append(data_bits)
+    return result

@@ -25,12 +25,16 @@ SYM_FIELDS = (("kind", 2), ("table", 3), ("symbol", 8), ("extra", 16), ("extra_l
 DESC_FIELDS = (("mode", 1), ("chroma", 2), ("adapt_en", 1), ("qbank", 1), ("width", 13),
                ("height", 13), ("mcu_cols", 10), ("mcu_rows", 10), ("rows_per_slice", 10),
                ("budget", 32), ("lambda", 16), ("refresh_w", 8), ("hrange", 8), ("vrange", 8),
-               ("frame_num", 16), ("valid", 1))
+               ("frame_num", 16), ("ref_base0", 32), ("ref_base1", 32), ("ref_stride", 24),
+               ("ref_chroma", 25), ("valid", 1))
 SYM_BITS = sum(width for _, width in SYM_FIELDS)
 DESC_BITS = sum(width for _, width in DESC_FIELDS)
 
 # cycles from the last header byte or symbol to the output, with margin
 DRAIN = 64
+
+MODE_JPEG = 0
+MODE_LINK = 1
 
 
 def pack_fields(fields, values, rng=None):
@@ -60,6 +64,16 @@ def random_set(rng, full=False):
 
 def random_qt(rng):
     return [[rng.randint(1, 255) for _ in range(64)] for _ in range(2)]
+
+
+def link_default_set():
+    base = annex_k_set()
+    return ref.LinkTableSet(base.tables, ref.default_side_table())
+
+
+def link_random_set(rng):
+    base = random_set(rng, full=True)
+    return ref.LinkTableSet(base.tables, ref.random_table(rng, ref.SIDE_ALPHABET, len(ref.SIDE_ALPHABET)))
 
 
 def check_stream_structure(data):
@@ -100,7 +114,15 @@ class Frame:
     """One frame as the neighbours of jv_pack would present it."""
 
     def __init__(self, number, chroma, width, height, table_set, qt, symbols, reject=False,
-                 abort_lookup=None, abort_tail=0, abort_delay=0):
+                 abort_lookup=None, abort_tail=0, abort_delay=0, link=False, rows_per_slice=1,
+                 set_id=0, set_changed=False, header_abort=None):
+        self.link = link
+        self.rows_per_slice = rows_per_slice
+        self.set_id = set_id
+        self.set_changed = set_changed
+        self.header_abort = header_abort
+        # decided by the bench from the carried state when the frame starts
+        self.carry = None
         self.number = number
         self.chroma = chroma
         self.width = width
@@ -120,10 +142,28 @@ class Frame:
         return codes[self.abort_lookup]
 
     def expected(self):
+        if self.link:
+            return self.expected_link()
         header = ref.header_bytes(self.chroma, self.width, self.height, self.qt, self.table_set)
         result = ref.pack_frame(self.symbols, self.table_set, self.number, self.abort_position())
         packets = [(ref.tuser(ref.PKT_HEADER, self.number, 0), header)] + result.packets
         return packets, result
+
+    def expected_link(self):
+        lengths = self.table_set.lengths() if self.carry else None
+        header = ref.link_header_bytes(self.number, self.width, self.height, self.rows_per_slice, self.qt,
+                                       self.set_id, lengths)
+        packets = [(ref.tuser(ref.PKT_LINK_HEADER, self.number, 0), header)]
+        if self.header_abort is not None:
+            result = ref.FrameResult()
+            result.aborted = True
+            return packets, result
+        result = ref.pack_link_frame(self.symbols, self.table_set, self.number, self.set_id,
+                                     self.abort_position())
+        return packets + result.packets, result
+
+    def header_lookups(self):
+        return len(ref.LENGTH_ORDER) if self.link and self.carry else 0
 
 
 class PackBench:
@@ -140,6 +180,9 @@ class PackBench:
         self.ready_p = 1.0
         self.begin_now = False
         self.verdict_now = None
+        self.changed_now = False
+        self.set_id = 0
+        self.carried = False
         self.reset_pipes()
 
     def reset_pipes(self):
@@ -185,15 +228,17 @@ class PackBench:
         dut.qt_rd_data_i.value = rng.getrandbits(8)
         dut.bs_tready_i.value = 0
         dut.desc_i.value = rng.getrandbits(DESC_BITS)
+        dut.set_id_i.value = rng.getrandbits(8)
+        dut.set_changed_i.value = 0
 
     def set_frame(self, frame):
         self.frame = frame
         self.table_set = frame.table_set
         self.qt = frame.qt
         columns = ref.mcu_columns(frame.chroma, frame.width)
-        desc = {"mode": 0, "chroma": frame.chroma, "width": frame.width, "height": frame.height,
-                "mcu_cols": columns, "mcu_rows": ref.mcu_rows(frame.chroma, frame.height),
-                "frame_num": frame.number, "valid": 1}
+        desc = {"mode": MODE_LINK if frame.link else MODE_JPEG, "chroma": frame.chroma, "width": frame.width,
+                "height": frame.height, "mcu_cols": columns, "mcu_rows": ref.mcu_rows(frame.chroma, frame.height),
+                "rows_per_slice": frame.rows_per_slice, "frame_num": frame.number, "valid": 1}
         self.dut.desc_i.value = pack_fields(DESC_FIELDS, desc, self.rng)
         counts = sum(self.table_set.count(t) << (8 * t) for t in range(4))
         self.dut.dht_count_i.value = counts
@@ -240,6 +285,8 @@ class PackBench:
             dut.sym_i.value = pack_fields(SYM_FIELDS, vars(self.current))
 
         dut.bs_tready_i.value = int(rng.random() < self.ready_p)
+        dut.set_id_i.value = self.set_id
+        dut.set_changed_i.value = int(self.changed_now)
         dut.frame_begin_i.value = int(self.begin_now)
         if self.verdict_now is None:
             dut.verdict_valid_i.value = 0
@@ -256,6 +303,7 @@ class PackBench:
                          "pk_mcu_done_o", "slice_bytes_valid_o", "hdr_done_o"):
                 assert not int(getattr(dut, name).value), f"{name} high in reset"
             self.reset_pipes()
+            self.carried = False
         else:
             self.sample()
         await RisingEdge(dut.clk_i)
@@ -278,7 +326,7 @@ class PackBench:
 
         if self.current is not None and int(dut.sym_ready_o.value):
             self.events["accept"].append(self.cycle)
-            if self.current.kind == ref.SK_CODE and self.current.mcu_last:
+            if self.current.kind in (ref.SK_CODE, ref.SK_RAW) and self.current.mcu_last:
                 self.events["mcus_sent"] += 1
             if self.current.terminates():
                 self.events["term_accept"].append(self.cycle)
@@ -311,7 +359,7 @@ class PackBench:
             return
         table = int(dut.lk_table_o.value)
         symbol = int(dut.lk_symbol_o.value)
-        assert table < 4, f"look-up of table {table}"
+        assert table < len(self.table_set.codes), f"look-up of table {table}"
         assert symbol in self.table_set.codes[table], f"look-up of symbol {symbol:#x} not in table {table}"
         code, length = self.table_set.codes[table][symbol]
         perr = self.perr_lookup is not None and self.lookups == self.perr_lookup
@@ -378,11 +426,27 @@ class PackBench:
         self.lookups = 0
         self.hold_until = None
         self.set_frame(frame)
-        self.perr_lookup = frame.abort_lookup
         self.begin_now = True
         await self.step()
         self.begin_now = False
-        for _ in range(rng.randint(2, 5)):
+        # the set of the frame, valid from the cycle after frame_begin_i, which may announce a change
+        self.set_id = frame.set_id
+        self.changed_now = frame.set_changed
+        if frame.set_changed:
+            self.carried = False
+        await self.step()
+        self.changed_now = False
+        if frame.link:
+            frame.carry = not self.carried
+            if not frame.reject:
+                self.carried = True
+        self.perr_lookup = frame.abort_lookup
+        if frame.abort_lookup is not None:
+            self.perr_lookup = frame.header_lookups() + frame.abort_lookup
+        if frame.header_abort is not None:
+            assert frame.carry and frame.header_abort < frame.header_lookups()
+            self.perr_lookup = frame.header_abort
+        for _ in range(rng.randint(1, 4)):
             await self.step()
         self.verdict_now = frame.reject
         verdict_cycle = self.cycle
@@ -424,7 +488,8 @@ class PackBench:
                     f"{label} packet {index}: {len(data)} bytes, expected {len(data_ref)}, first difference "
                     f"at {first}: got {data[first:first + 12].hex()} "
                     f"expected {data_ref[first:first + 12].hex()}")
-        check_stream_structure(b"".join(data for _, data in self.packets))
+        if not frame.link:
+            check_stream_structure(b"".join(data for _, data in self.packets))
         reports = events["mcu_done"]
         if result.aborted:
             # every accepted mcu_last symbol is reported, the dropped ones with any value
@@ -445,8 +510,18 @@ class PackBench:
         eoi_cycle = events["last_beat"][-1]
         assert eoi_cycle < done <= eoi_cycle + 4 or result.aborted, (
             f"{label}: frame_done_o at {done}, EOI beat at {eoi_cycle}")
-        expected_reads = 64 * (1 if frame.chroma == ref.CF_GRAY else 2)
+        expected_reads = 64 * (1 if frame.chroma == ref.CF_GRAY and not frame.link else 2)
         assert events["qt_reads"] == expected_reads, f"{label}: {events['qt_reads']} QT reads"
+        if frame.link:
+            # symbols taken in the two cycles before a parity error is seen may still be looked up
+            if frame.header_abort is not None:
+                low = high = frame.header_lookups()
+            elif result.aborted:
+                low = frame.header_lookups() + frame.abort_lookup + 1
+                high = low + 2
+            else:
+                low = high = frame.header_lookups() + sum(1 for sym in frame.symbols if sym.kind == ref.SK_CODE)
+            assert low <= self.lookups <= high, f"{label}: {self.lookups} look-ups, expected {low} to {high}"
         if result.aborted:
             assert len(events["abort"]) == 1 and events["parity"] == events["abort"], (
                 f"{label}: abort_o {events['abort']} ev_parity_o {events['parity']}")
@@ -738,7 +813,8 @@ async def test_reset_mid_frame(dut):
     start_watchdog(dut.clk_i, 400000)
     table_set = annex_k_set()
     for stop_after in (40, 400, 900):
-        symbols = random_symbols(rng, table_set, 6, 8, 2)
+        # long enough that no frame ends before its reset
+        symbols = random_symbols(rng, table_set, 6, 8, 2, max_syms=24)
         frame = Frame(3, ref.CF_420, 128, 96, table_set, random_qt(rng), symbols)
         bench.set_frame(frame)
         bench.events["frame_done"] = []
@@ -765,3 +841,191 @@ async def test_reset_mid_frame(dut):
         bench.ready_p = 0.6
         events = await bench.run_frame(follow)
         bench.check_frame(follow, events)
+
+
+def link_symbols(rng, table_set, rows, columns, rows_per_slice, max_syms=12, raw=0.05):
+    """Random MB symbols, each MB led by a side symbol, with a row end after the last MB of every slice."""
+    symbols = []
+    for row in range(rows):
+        for _ in range(columns):
+            count = rng.randint(1, max_syms)
+            for index in range(count):
+                if index == 0:
+                    table = ref.TABLE_SIDE
+                elif rng.random() < raw:
+                    sym = ref.Sym(ref.SK_RAW, extra=rng.getrandbits(16), extra_len=rng.randint(0, 16))
+                    sym.mcu_last = index == count - 1
+                    symbols.append(sym)
+                    continue
+                else:
+                    table = rng.randrange(5)
+                symbol = rng.choice(table_set.symbols(table))
+                length = rng.choice([0, 0, rng.randint(0, 11), 16])
+                sym = ref.Sym(ref.SK_CODE, table, symbol, rng.getrandbits(16), length)
+                sym.mcu_last = index == count - 1
+                symbols.append(sym)
+        last_row = row == rows - 1
+        if (row + 1) % rows_per_slice == 0 or last_row:
+            symbols.append(ref.Sym(ref.SK_ROW_END, slice_last=True, frame_last=last_row))
+    return symbols
+
+
+def link_frame(rng, number, table_set, set_id, max_columns=5, max_rows=4, rows_per_slice=None, exact=False,
+               **options):
+    width = 16 * max_columns if exact else rng.randint(1, 16 * max_columns)
+    height = 16 * max_rows if exact else rng.randint(1, 16 * max_rows)
+    columns = (width + 15) // 16
+    rows = (height + 15) // 16
+    if rows_per_slice is None:
+        rows_per_slice = rng.randint(1, rows + 1)
+    symbols = link_symbols(rng, table_set, rows, columns, rows_per_slice, options.pop("max_syms", 12))
+    return Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols, link=True,
+                 rows_per_slice=rows_per_slice, set_id=set_id, **options)
+
+
+@cocotb.test()
+async def test_link_headers(dut):
+    """Link frame headers with and without code lengths, across set changes, rejects and JPEG frames."""
+    bench, rng = await begin(dut, 8)
+    start_watchdog(dut.clk_i, 400000)
+    default = link_default_set()
+    built = link_random_set(rng)
+    other = link_random_set(rng)
+    # (table set, identifier, set_changed_i, rejected, JPEG frame)
+    plan = [(default, 0, False, False, False), (default, 0, False, False, False),
+            (built, 1, True, False, False), (built, 1, False, False, False),
+            (other, 2, True, True, False), (other, 2, False, False, False),
+            (other, 2, False, False, True), (other, 2, False, False, False),
+            (default, 0, True, False, True), (default, 0, False, False, False),
+            (built, 255, True, False, False), (built, 255, False, False, False)]
+    carried = []
+    for number, (table_set, set_id, changed, reject, jpeg) in enumerate(plan):
+        bench.ready_p = rng.choice((1.0, 0.6))
+        bench.gap = rng.choice((0.0, 0.3))
+        if jpeg:
+            width, height = frame_geometry(rng, ref.CF_420, 3, 2)
+            symbols = random_symbols(rng, table_set, ref.mcu_rows(ref.CF_420, height),
+                                     ref.mcu_columns(ref.CF_420, width), 1, max_syms=3)
+            frame = Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols,
+                          set_id=set_id, set_changed=changed)
+        else:
+            frame = link_frame(rng, number, table_set, set_id, 3, 3, max_syms=4, reject=reject,
+                               set_changed=changed)
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        if frame.link and not reject:
+            carried.append(frame.carry)
+            header = bench.packets[0][1]
+            assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
+            assert len(header) == (557 if frame.carry else 145), f"frame {number}: {len(header)} header bytes"
+    assert carried == [True, False, True, False, True, False, True, True, False], carried
+
+
+@cocotb.test()
+async def test_link_random_streams(dut):
+    """Random link MB streams over several slices and frames, with gaps and output backpressure."""
+    bench, rng = await begin(dut, 9)
+    start_watchdog(dut.clk_i, 800000)
+    sets = [(link_default_set(), 0), (link_random_set(rng), 1), (link_random_set(rng), 2)]
+    for number in range(10):
+        table_set, set_id = sets[min(number // 3, 2)]
+        bench.gap = rng.choice((0.0, 0.1, 0.5))
+        bench.ready_p = rng.choice((1.0, 0.8, 0.5, 0.2))
+        frame = link_frame(rng, 1000 + 7 * number, table_set, set_id, 6, 5, set_changed=number % 3 == 0)
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        slices = len(bench.packets) - 1
+        dut._log.info("link frame %d: %d slices, %d bytes", frame.number, slices,
+                      sum(len(data) for _, data in bench.packets))
+
+
+@cocotb.test()
+async def test_link_throughput(dut):
+    """Link symbols at one per cycle with the output ready, apart from a bounded pause per slice."""
+    bench, rng = await begin(dut, 10)
+    start_watchdog(dut.clk_i, 200000)
+    table_set = link_default_set()
+    frame = link_frame(rng, 5, table_set, 0, 30, 6, rows_per_slice=2, exact=True, max_syms=20)
+    bench.gap = 0.0
+    bench.ready_p = 1.0
+    events = await bench.run_frame(frame)
+    bench.check_frame(frame, events)
+    accepts = events["accept"]
+    span = accepts[-1] - accepts[0] + 1
+    pauses = sum(1 for sym in frame.symbols[:-1] if sym.kind == ref.SK_ROW_END)
+    stall = (span - len(accepts)) / max(pauses, 1)
+    dut._log.info("link stream: %d symbols in %d cycles, %d slice ends, %.1f cycles each", len(accepts), span,
+                  pauses, stall)
+    record_metric("pack_link_symbols_per_cycle", round(len(accepts) / span, 4), "symbols/cycle")
+    record_metric("pack_link_slice_pause", round(stall, 1), "cycles")
+    assert span - len(accepts) <= 16 * pauses, f"{span - len(accepts)} idle cycles for {pauses} slice ends"
+
+
+@cocotb.test()
+async def test_link_parity_abort(dut):
+    """Parity errors in link frames: mid-slice, at a slice start, on the last symbol and in the header."""
+    bench, rng = await begin(dut, 11)
+    start_watchdog(dut.clk_i, 800000)
+    table_set = link_random_set(rng)
+    for case in range(9):
+        frame = link_frame(rng, 40 + case, table_set, 3, 4, 4, max_syms=8, set_changed=case in (0, 6),
+                           abort_tail=rng.choice((0, 1, 3, 20, 1000)),
+                           abort_delay=300 if case == 4 else 0)
+        codes = [i for i, sym in enumerate(frame.symbols) if sym.kind == ref.SK_CODE]
+        if case == 0:
+            frame.abort_lookup = 0
+        elif case == 1:
+            boundary = next((i for i, sym in enumerate(frame.symbols) if sym.kind == ref.SK_ROW_END), 0)
+            frame.abort_lookup = codes.index(next((p for p in codes if p > boundary), codes[-1]))
+        elif case == 2:
+            frame.abort_lookup = len(codes) - 1
+        elif case == 6:
+            frame.header_abort = rng.randrange(len(ref.LENGTH_ORDER))
+        else:
+            frame.abort_lookup = rng.randrange(len(codes))
+        bench.gap = rng.choice((0.0, 0.2))
+        bench.ready_p = rng.choice((1.0, 0.4))
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        assert frame.expected()[1].aborted
+        dut._log.info("link abort case %d: %d packets", case, len(bench.packets))
+        follow = link_frame(rng, 60 + case, table_set, 3, 2, 2, max_syms=4)
+        events = await bench.run_frame(follow)
+        bench.check_frame(follow, events)
+
+
+@cocotb.test()
+async def test_link_reset_mid_frame(dut):
+    """Reset in mid-slice of a link frame, then a link frame whose header carries the lengths again."""
+    bench, rng = await begin(dut, 12)
+    start_watchdog(dut.clk_i, 400000)
+    table_set = link_default_set()
+    warm = link_frame(rng, 1, table_set, 0, 2, 2, max_syms=4)
+    events = await bench.run_frame(warm)
+    bench.check_frame(warm, events)
+    for stop_after in (30, 250, 500):
+        frame = link_frame(rng, 2, table_set, 0, 8, 4, rows_per_slice=1, exact=True, max_syms=20)
+        bench.set_frame(frame)
+        bench.events["frame_done"] = []
+        bench.begin_now = True
+        await bench.step()
+        bench.begin_now = False
+        await bench.step()
+        await bench.step()
+        bench.verdict_now = False
+        await bench.step()
+        bench.verdict_now = None
+        bench.queue = deque(frame.symbols)
+        bench.ready_p = 0.3
+        for _ in range(stop_after):
+            await bench.step()
+        assert not bench.events["frame_done"], "frame ended before the reset"
+        for _ in range(3):
+            await bench.step(reset=True)
+        bench.reset_pipes()
+        dut.rst_ni.value = 1
+        follow = link_frame(rng, 0, table_set, 0, 2, 2, max_syms=5)
+        bench.ready_p = 0.6
+        events = await bench.run_frame(follow)
+        bench.check_frame(follow, events)
+        assert follow.carry, "the first link header after a reset carries the code lengths"

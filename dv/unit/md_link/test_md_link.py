@@ -1,0 +1,618 @@
+"""Link-mode decisions of jv_md with jv_xfm and jv_intra, against the model encoder."""
+
+import copy
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from jv_tb import record_metric, start_clock_and_reset, start_watchdog
+
+MODEL_DIR = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from jv_model import huffman, link, records  # noqa: E402
+from jv_model.encoder import Encoder  # noqa: E402
+
+SEED = int(os.environ.get("JV_SEED", "1"))
+
+DESC_FIELDS = (("mode", 1), ("chroma", 2), ("adapt_en", 1), ("qbank", 1), ("width", 13),
+               ("height", 13), ("mcu_cols", 10), ("mcu_rows", 10), ("rows_per_slice", 10),
+               ("budget", 32), ("lambda", 16), ("refresh_w", 8), ("hrange", 8), ("vrange", 8),
+               ("frame_num", 16), ("ref_base0", 32), ("ref_base1", 32), ("ref_stride", 24),
+               ("ref_chroma", 25), ("valid", 1))
+JOB_FIELDS = (("kind", 2), ("slot", 1), ("mcu_x", 10), ("mcu_y", 10), ("first_in_slice", 1),
+              ("last_in_row", 1), ("last_in_slice", 1), ("last_in_frame", 1), ("mv_x", 16),
+              ("mv_y", 16))
+INFO_FIELDS = (("kind", 2), ("slot", 1), ("first_in_row", 1), ("last_in_row", 1),
+               ("last_in_slice", 1), ("last_in_frame", 1), ("mb_type", 2), ("mvd_x", 10),
+               ("mvd_y", 10), ("modes", 8))
+RECON_FIELDS = (("slot", 1), ("buffer", 1), ("mb_x", 10), ("mb_y", 10), ("last_in_frame", 1))
+
+JOB_MCU = 0
+JOB_FILL = 1
+JOB_ABORT = 2
+QUIET_IN_RESET = ("job_ready_o", "slot_rd_en_o", "slot_free_o", "len_rd_valid_o", "cs_wr_en_o",
+                  "cs_commit_valid_o", "rs_wr_en_o", "rs_commit_valid_o", "verdict_valid_o",
+                  "slice_bits_valid_o", "ev_fallback_o", "rcp_rd_en_o", "qcol_rd_en_o")
+MCU_CODED, MCU_FALLBACK, MCU_FILL, MCU_ABORT = range(4)
+TABLES = (huffman.TABLE_DC_LUMA, huffman.TABLE_AC_LUMA, huffman.TABLE_DC_CHROMA,
+          huffman.TABLE_AC_CHROMA, huffman.TABLE_SIDE)
+RCP_W = 21
+Q_W = 8
+COEF_W = 12
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        value = int(values.get(name, 0)) & ((1 << width) - 1)
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def rcp(q):
+    return ((1 << 20) + q // 2) // q
+
+
+def link_desc(width, height, rows_per_slice, budget, weight, range_x, range_y):
+    return {"mode": 1, "chroma": 1, "adapt": False, "qbank": 0, "width": width, "height": height,
+            "rows_per_slice": rows_per_slice, "budget": budget, "lambda": weight,
+            "vrange_horizontal": range_x, "vrange_vertical": range_y}
+
+
+def desc_word(desc, frame_num):
+    columns, rows = (desc["width"] + 15) // 16, (desc["height"] + 15) // 16
+    return pack(DESC_FIELDS, {
+        "mode": 1, "chroma": 1, "width": desc["width"], "height": desc["height"],
+        "mcu_cols": columns, "mcu_rows": rows, "rows_per_slice": desc["rows_per_slice"],
+        "budget": desc["budget"], "lambda": desc["lambda"], "hrange": desc["vrange_horizontal"],
+        "vrange": desc["vrange_vertical"], "frame_num": frame_num, "valid": 1})
+
+
+def content(rng, height, width):
+    """Planes of stripes, ramps, noise and smooth areas."""
+    y, x = np.mgrid[0:height, 0:width]
+    luma = 128 + 60 * np.sin(x / 3.0 + rng.uniform(0, 6)) * np.cos(y / 5.0)
+    luma[:, :16] = rng.integers(0, 256, (height, 16))
+    luma[16:, 16:32] = np.repeat(rng.integers(20, 230, (1, 16)), height - 16, axis=0)
+    planes = [luma]
+    for _ in range(2):
+        cy, cx = np.mgrid[0:height // 2, 0:width // 2]
+        planes.append(128 + 40 * np.sin(cx / 4.0 + rng.uniform(0, 6)) + rng.normal(0, 5, cx.shape))
+    return {name: np.clip(np.rint(plane), 0, 255).astype(np.uint8)
+            for name, plane in zip(link.PLANE_NAMES, planes)}
+
+
+def recon_beats(recon, mb_x, mb_y):
+    beats = []
+    for part in link.mb_parts(recon, mb_x, mb_y):
+        beats.extend(records.pack_samples(part))
+    return beats
+
+
+class Bench:
+    """Record slots, length lanes, table reads and the slot sinks around the harness."""
+
+    def __init__(self, dut, qtables, rng):
+        self.dut = dut
+        self.qtables = qtables
+        self.rng = rng
+        self.table_set = huffman.DEFAULT_SET
+        self.slots = [None, None]
+        self.lane_queue = deque([None, None])
+        self.rcp_pending = None
+        self.qcol_pending = None
+        self.slot_pending = None
+        self.cs_columns = {0: {}, 1: {}}
+        self.cs_busy = [0, 0]
+        self.rs_beats = {0: {}, 1: {}}
+        self.rs_busy = [0, 0]
+        self.cs_next = 0
+        self.rs_next = 0
+        self.commits = []
+        self.recons = []
+        self.slice_bits = []
+        self.fallback_events = 0
+        self.fb_bounds = []
+        self.verdicts = []
+        self.cycle = 0
+        self.commit_cycles = []
+        self.stall = 0.0
+
+    async def job(self, word):
+        dut = self.dut
+        dut.job_i.value = word
+        dut.job_valid_i.value = 1
+        ready = False
+        while not ready:
+            ready = bool(int(dut.job_ready_o.value))
+            await FallingEdge(dut.clk_i)
+        dut.job_valid_i.value = 0
+
+    def lengths(self, dflt, table, symbol):
+        table_set = huffman.DEFAULT_SET if dflt else self.table_set
+        return table_set[TABLES[table]].length.get(symbol, 0) if table < len(TABLES) else 0
+
+    def clear(self):
+        """State of the agents after a reset of the harness."""
+        self.slots = [None, None]
+        self.lane_queue = deque([None, None])
+        self.rcp_pending = self.qcol_pending = self.slot_pending = None
+        self.cs_columns = {0: {}, 1: {}}
+        self.rs_beats = {0: {}, 1: {}}
+        self.cs_busy = [0, 0]
+        self.rs_busy = [0, 0]
+        self.cs_next = 0
+        self.rs_next = 0
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            if not int(dut.rst_ni.value):
+                for name in QUIET_IN_RESET:
+                    assert not int(getattr(dut, name).value), f"{name} high in reset"
+                self.clear()
+                continue
+
+            # length lanes, latency 2
+            valid = int(dut.len_rd_valid_o.value)
+            request = None
+            if valid:
+                dflt = int(dut.len_rd_dflt_o.value)
+                tables = int(dut.len_rd_table_o.value)
+                symbols = int(dut.len_rd_symbol_o.value)
+                request = [self.lengths((dflt >> i) & 1, (tables >> (3 * i)) & 7, (symbols >> (8 * i)) & 0xFF)
+                           if (valid >> i) & 1 else 0 for i in range(4)]
+            self.lane_queue.append(request)
+            answer = self.lane_queue.popleft()
+            word = 0
+            for i, length in enumerate(answer or [0, 0, 0, 0]):
+                word |= length << (5 * i)
+            dut.len_rd_len_i.value = word if answer else self.rng.getrandbits(20)
+
+            # reciprocal and quantization columns, latency 1
+            for name, pending in (("rcp", self.rcp_pending), ("qcol", self.qcol_pending)):
+                port = dut.rcp_rd_data_i if name == "rcp" else dut.qcol_rd_data_i
+                if pending is None:
+                    port.value = self.rng.getrandbits(8 * (RCP_W if name == "rcp" else Q_W))
+                else:
+                    table, column = pending
+                    entries = [self.qtables[table][8 * v + column] for v in range(8)]
+                    width = RCP_W if name == "rcp" else Q_W
+                    values = [rcp(q) for q in entries] if name == "rcp" else entries
+                    port.value = sum(value << (width * v) for v, value in enumerate(values))
+            self.rcp_pending = ((int(dut.rcp_rd_table_o.value), int(dut.rcp_rd_col_o.value))
+                                if int(dut.rcp_rd_en_o.value) else None)
+            self.qcol_pending = ((int(dut.qcol_rd_table_o.value), int(dut.qcol_rd_col_o.value))
+                                 if int(dut.qcol_rd_en_o.value) else None)
+
+            # record slot reads, latency 1
+            if self.slot_pending is None:
+                dut.slot_rd_data_i.value = self.rng.getrandbits(128)
+            else:
+                slot, beat = self.slot_pending
+                assert self.slots[slot] is not None, "read of an empty record slot"
+                dut.slot_rd_data_i.value = self.slots[slot][1 + beat]
+            self.slot_pending = ((int(dut.slot_rd_slot_o.value), int(dut.slot_rd_beat_o.value))
+                                 if int(dut.slot_rd_en_o.value) else None)
+            if int(dut.slot_free_o.value):
+                self.slots[int(dut.slot_free_id_o.value)] = None
+
+            # coefficient slots
+            if int(dut.cs_wr_en_o.value):
+                slot = int(dut.cs_wr_slot_o.value)
+                assert self.cs_busy[slot] == 0, "write into a coefficient slot that is not free"
+                block, u = int(dut.cs_wr_block_o.value), int(dut.cs_wr_u_o.value)
+                word = int(dut.cs_wr_col_o.value)
+                self.cs_columns[slot][(block, u)] = [signed((word >> (COEF_W * v)) & 0xFFF, COEF_W)
+                                                     for v in range(8)]
+            # ready as driven now is the value that the next edge samples
+            cs_ready = int(self.rng.random() >= self.stall)
+            dut.cs_commit_ready_i.value = cs_ready
+            if int(dut.cs_commit_valid_o.value) and cs_ready:
+                info = unpack(INFO_FIELDS, int(dut.cs_commit_o.value))
+                slot = info["slot"]
+                blocks = []
+                for block in range(6):
+                    natural = np.zeros(64, dtype=np.int64)
+                    for u in range(8):
+                        column = self.cs_columns[slot].get((block, u), [None] * 8)
+                        for v in range(8):
+                            natural[8 * v + u] = -9999 if column[v] is None else column[v]
+                    blocks.append(natural)
+                info["blocks"] = blocks
+                assert slot == self.cs_next, f"coefficient slot {slot} committed out of turn"
+                self.cs_next ^= 1
+                self.commits.append(info)
+                self.commit_cycles.append(self.cycle)
+                self.cs_columns[slot] = {}
+                self.cs_busy[slot] = self.rng.randint(20, 300)
+            self.cs_busy = [max(0, count - 1) for count in self.cs_busy]
+            dut.cs_free_i.value = sum(1 << s for s in range(2) if self.cs_busy[s] == 0)
+
+            # reconstruction slots
+            if int(dut.rs_wr_en_o.value):
+                slot = int(dut.rs_wr_slot_o.value)
+                assert self.rs_busy[slot] == 0, "write into a reconstruction slot that is not free"
+                self.rs_beats[slot][int(dut.rs_wr_beat_o.value)] = int(dut.rs_wr_data_o.value)
+            rs_ready = int(self.rng.random() >= self.stall)
+            dut.rs_commit_ready_i.value = rs_ready
+            if int(dut.rs_commit_valid_o.value) and rs_ready:
+                info = unpack(RECON_FIELDS, int(dut.rs_commit_o.value))
+                slot = info["slot"]
+                info["beats"] = [self.rs_beats[slot].get(beat) for beat in range(24)]
+                assert slot == self.rs_next, f"reconstruction slot {slot} committed out of turn"
+                self.rs_next ^= 1
+                self.recons.append(info)
+                self.rs_beats[slot] = {}
+                self.rs_busy[slot] = self.rng.randint(20, 300)
+            self.rs_busy = [max(0, count - 1) for count in self.rs_busy]
+            dut.rs_free_i.value = sum(1 << s for s in range(2) if self.rs_busy[s] == 0)
+
+            # results
+            if int(dut.slice_bits_valid_o.value):
+                self.slice_bits.append(int(dut.slice_bits_o.value))
+            if int(dut.ev_fallback_o.value):
+                self.fallback_events += 1
+            if int(dut.fb_bound_valid_o.value):
+                self.fb_bounds.append(int(dut.fb_bound_o.value))
+            if int(dut.verdict_valid_o.value):
+                self.verdicts.append(int(dut.verdict_reject_o.value))
+
+    async def frame(self, desc, frame_num, frame_records, fills=(), abort_after=None):
+        """Start a frame, pass its check and issue one job per record, a fill job at fills.
+
+        With abort_after, a JOB_ABORT follows that many jobs, as jv_mbuf issues it after a
+        parity error.
+        """
+        dut = self.dut
+        columns, rows = (desc["width"] + 15) // 16, (desc["height"] + 15) // 16
+        await FallingEdge(dut.clk_i)
+        dut.desc_i.value = desc_word(desc, frame_num)
+        dut.frame_begin_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.frame_begin_i.value = 0
+        verdicts = len(self.verdicts)
+        while len(self.verdicts) == verdicts:
+            await FallingEdge(dut.clk_i)
+        if self.verdicts[-1]:
+            return False
+        next_slot = 0
+        for index, record in enumerate(frame_records):
+            if index == abort_after:
+                await self.job(pack(JOB_FIELDS, {"kind": JOB_ABORT}))
+                break
+            mb_y, mb_x = divmod(index, columns)
+            fill = index in fills
+            if not fill:
+                while self.slots[next_slot] is not None:
+                    await FallingEdge(dut.clk_i)
+                self.slots[next_slot] = record.beats
+            mv_x, mv_y = records.parse_vector(record.beats[0])
+            slice_row = mb_y % desc["rows_per_slice"]
+            last_row = slice_row == desc["rows_per_slice"] - 1 or mb_y == rows - 1
+            job = pack(JOB_FIELDS, {
+                "kind": JOB_FILL if fill else JOB_MCU, "slot": next_slot, "mcu_x": mb_x, "mcu_y": mb_y,
+                "first_in_slice": mb_x == 0 and slice_row == 0, "last_in_row": mb_x == columns - 1,
+                "last_in_slice": mb_x == columns - 1 and last_row,
+                "last_in_frame": mb_x == columns - 1 and mb_y == rows - 1,
+                "mv_x": mv_x, "mv_y": mv_y})
+            await self.job(job)
+            if not fill:
+                next_slot ^= 1
+        while not int(dut.md_idle_o.value) or len(self.recons) < sum(
+                info["kind"] != MCU_ABORT for info in self.commits):
+            await FallingEdge(dut.clk_i)
+        # SLICE_BITS follows the last commit by a cycle
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+        return True
+
+
+def check_frame(bench, result, first_commit, first_recon, label, count=None):
+    decisions = result.decisions if count is None else result.decisions[:count]
+    commits = bench.commits[first_commit:first_commit + len(decisions)]
+    recons = bench.recons[first_recon:]
+    assert len(commits) == len(decisions), f"{label}: {len(commits)} commits for {len(decisions)} MBs"
+    assert len(recons) == len(decisions), f"{label}: {len(recons)} reconstructions for {len(decisions)} MBs"
+    types = []
+    for index, (decision, info, recon) in enumerate(zip(decisions, commits, recons)):
+        where = f"{label} MB ({decision.x}, {decision.y})"
+        types.append(decision.mb_type)
+        assert info["mb_type"] == decision.mb_type, (
+            f"{where}: type {info['mb_type']}, model {decision.mb_type} costs {decision.costs} "
+            f"bits {decision.candidate_bits} allowed {decision.allowed}")
+        expected_kind = MCU_FILL if decision.fill else (
+            MCU_FALLBACK if decision.mb_type == link.MB_FALLBACK else MCU_CODED)
+        assert info["kind"] == expected_kind, f"{where}: kind {info['kind']}, expected {expected_kind}"
+        assert (info["first_in_row"], info["last_in_row"]) == (decision.x == 0, decision.x == result.columns - 1), (
+            f"{where}: row flags")
+        if decision.mb_type == link.MB_INTER:
+            assert (signed(info["mvd_x"], 10), signed(info["mvd_y"], 10)) == tuple(decision.mvd), (
+                f"{where}: vector difference")
+        if decision.mb_type == link.MB_INTRA:
+            modes = tuple((info["modes"] >> (2 * b)) & 3 for b in range(4))
+            assert modes == tuple(decision.modes), f"{where}: modes {modes}, model {decision.modes}"
+        for block in range(6):
+            expected = np.asarray(result.quantized[index][block]).reshape(64)
+            assert np.array_equal(info["blocks"][block], expected), (
+                f"{where} block {block}: coefficients differ\n{info['blocks'][block].reshape(8, 8)}\n"
+                f"{expected.reshape(8, 8)}")
+        assert (recon["mb_x"], recon["mb_y"]) == (decision.x, decision.y), f"{where}: recon position"
+        assert recon["buffer"] == result.ref_buf, f"{where}: reference buffer"
+        last = decision.x == result.columns - 1 and decision.y == result.rows - 1
+        assert recon["last_in_frame"] == last and info["last_in_frame"] == last, f"{where}: last in frame"
+        assert recon["beats"] == recon_beats(result.reconstruction, decision.x, decision.y), (
+            f"{where}: reconstruction differs")
+    return types
+
+
+class LinkRun:
+    """The harness, its agents and the model encoder, one frame at a time."""
+
+    def __init__(self, dut, stall):
+        self.dut = dut
+        self.rng = random.Random(SEED)
+        self.nrng = np.random.default_rng(SEED)
+        self.stall = stall
+        self.model = Encoder()
+        self.reference = None
+        self.number = 0
+        self.counts = [0, 0, 0, 0]
+        self.occupancy_mbs = 0
+        self.occupancy_cycles = 0
+        self.bench = None
+        qtables = [[int(q) for q in self.nrng.integers(2, 12, 64)],
+                   [int(q) for q in self.nrng.integers(2, 16, 64)]]
+        self.qtables = qtables
+        self.banks = [qtables, qtables]
+
+    async def start(self):
+        dut = self.dut
+        dut.job_valid_i.value = 0
+        dut.frame_begin_i.value = 0
+        dut.qt_min_ok_i.value = 1
+        dut.cs_commit_ready_i.value = 1
+        dut.rs_commit_ready_i.value = 1
+        dut.cs_free_i.value = 3
+        dut.rs_free_i.value = 3
+        dut.qt_dc_i.value = self.qtables[0][0] | (self.qtables[1][0] << 8)
+        await start_clock_and_reset(dut)
+        start_watchdog(dut.clk_i, 600000)
+        self.bench = Bench(dut, self.qtables, self.rng)
+        self.bench.stall = self.stall
+        cocotb.start_soon(self.bench.run())
+
+    def plan(self, spec):
+        """Descriptor and records of a frame, with its fill positions applied for the model."""
+        width, height, rows_per_slice, budget, weight, step, fills = spec[:7]
+        nrng = self.nrng
+        desc = link_desc(width, height, rows_per_slice, budget, weight, 24, 24)
+        source = content(nrng, height, width)
+        reference = self.reference
+        if reference is not None and reference["Y"].shape != (height, width):
+            reference = None
+        if reference is not None:
+            noise = int(nrng.choice([0, 2, 6, 20])) if len(spec) < 8 else spec[7]
+            shifted = {name: np.roll(plane, shift=(step[1] >> (name != "Y"), step[0] >> (name != "Y")),
+                                     axis=(0, 1)) for name, plane in reference.items()}
+            source = {name: np.clip(shifted[name].astype(np.int64)
+                                    + nrng.integers(-noise, noise + 1, shifted[name].shape), 0, 255).astype(np.uint8)
+                      for name in link.PLANE_NAMES}
+        vectors = None
+        if reference is not None:
+            choices = [(-step[0], -step[1]), (0, 0), (-step[0] + 1, -step[1]), (30, -2)]
+            vectors = {(x, y): choices[int(nrng.integers(0, 4))] if len(spec) < 8 else (-step[0], -step[1])
+                       for y in range((height + 15) // 16) for x in range((width + 15) // 16)}
+        frame_records = link.frame_records(source, self.reference, vectors)
+        if budget is None:
+            # the smallest budget that the frame-start check accepts
+            columns = (width + 15) // 16
+            bound = max(link.fallback_bound(self.model.current), link.fallback_bound(huffman.DEFAULT_SET))
+            desc["budget"] = link.SLICE_RESERVE + min(rows_per_slice, (height + 15) // 16) * columns * bound
+        # a short record becomes a fill MB in the model and a fill job here
+        model_records = [records.short(record, 10) if index in fills else record
+                         for index, record in enumerate(frame_records)]
+        return desc, frame_records, model_records
+
+    async def code(self, spec, abort_after=None, planned=None):
+        """Code one frame in the harness and the model and compare everything."""
+        dut, bench, number = self.dut, self.bench, self.number
+        fills = spec[6]
+        desc, frame_records, model_records = planned or self.plan(spec)
+        result = self.model.encode_frame(desc, self.banks, model_records)
+        first_commit, first_recon = len(bench.commits), len(bench.recons)
+        slices = len(bench.slice_bits)
+        events = bench.fallback_events
+        start = bench.cycle
+        accepted = await bench.frame(desc, number, frame_records, fills, abort_after)
+        self.number += 1
+        assert accepted != result.rejected, f"frame {number}: verdict differs from the model"
+        assert bench.fb_bounds[-1] == result.fb_bound, (
+            f"frame {number}: FB_BOUND {bench.fb_bounds[-1]}, model {result.fb_bound}")
+        if not accepted:
+            return result
+        label = f"frame {number}"
+        types = check_frame(bench, result, first_commit, first_recon, label, abort_after)
+        assert int(dut.ref_buf_o.value) == result.ref_buf, f"{label}: REF_BUF"
+        if abort_after is not None:
+            # the frame ended by a parity error asks for an intra frame next
+            abort = bench.commits[first_commit + abort_after:]
+            assert [info["kind"] for info in abort] == [MCU_ABORT], f"{label}: abort commit {abort}"
+            assert int(dut.intra_req_o.value) == 1, f"{label}: INTRA_REQ after the abort"
+            self.model.intra_request = True
+            self.reference = None
+            return result
+        assert bench.slice_bits[slices:] == list(result.slice_bits), (
+            f"{label}: SLICE_BITS {bench.slice_bits[slices:]}, model {result.slice_bits}")
+        assert bench.fallback_events - events == result.events.get("FALLBACK", 0), f"{label}: FALLBACK events"
+        assert int(dut.intra_req_o.value) == int(self.model.intra_request), f"{label}: INTRA_REQ"
+        for mb_type in types:
+            self.counts[mb_type] += 1
+        # occupancy from commit to commit, over frames without fill MBs
+        commit_cycles = bench.commit_cycles[first_commit:]
+        if not fills:
+            self.occupancy_mbs += len(commit_cycles) - 1
+            self.occupancy_cycles += commit_cycles[-1] - commit_cycles[0]
+        dut._log.info("%s: %s types %s, %d cycles", label, "intra" if result.intra_frame else "inter",
+                      types, bench.cycle - start)
+        self.reference = result.reconstruction
+        return result
+
+    @property
+    def occupancy(self):
+        return self.occupancy_cycles / max(self.occupancy_mbs, 1)
+
+
+@cocotb.test()
+async def test_link_frames(dut):
+    """An intra frame and predicted frames, every decision, coefficient and reconstruction checked."""
+    run = LinkRun(dut, stall=0.0)
+    await run.start()
+    for spec in [
+        (64, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()),
+        (64, 32, 2, 0xFFFFFFFF, 40, (2, 1), ()),
+        (64, 48, 3, 0xFFFFFFFF, 400, (-3, 2), ()),
+        (64, 32, 1, 0xFFFFFFFF, 400, (1, -2), (2, 5)),
+    ]:
+        await run.code(spec)
+    dut._log.info("types skip %d inter %d intra %d fallback %d", *run.counts)
+    assert run.counts[link.MB_INTRA] > 0 and run.counts[link.MB_INTER] > 0, (
+        f"the frames exercise too few types: {run.counts}")
+    met = record_metric("md_link_cycles_per_mb", round(run.occupancy, 1), "cycles", 400, "<=")
+    assert met, f"{run.occupancy:.1f} cycles per MB"
+
+
+@cocotb.test()
+async def test_link_guard(dut):
+    """Budgets that force fallbacks and bar costly candidates, with slot and commit backpressure."""
+    run = LinkRun(dut, stall=0.3)
+    await run.start()
+    for spec in [
+        (48, 32, 1, 2400, 16, (0, 0), ()),
+        (48, 32, 2, 3000, 16, (1, 1), (1,)),
+        (48, 32, 1, 100, 16, (0, 0), ()),
+        (48, 32, 2, None, 16, (2, 0), ()),
+        (48, 32, 1, None, 16, (0, 1), (0,)),
+    ]:
+        await run.code(spec)
+    dut._log.info("types skip %d inter %d intra %d fallback %d", *run.counts)
+    assert run.counts[link.MB_FALLBACK] > 0 and run.counts[link.MB_SKIP] > 0, (
+        f"the budgets exercise too few types: {run.counts}")
+
+
+@cocotb.test()
+async def test_link_abort(dut):
+    """A frame ended by JOB_ABORT commits the abort and makes the next frame intra."""
+    run = LinkRun(dut, stall=0.1)
+    await run.start()
+    await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
+    await run.code((48, 32, 1, 0xFFFFFFFF, 40, (1, 0), ()), abort_after=4)
+    result = await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
+    assert result.intra_frame, "the model does not code the frame after the abort as intra"
+    await run.code((48, 32, 2, 0xFFFFFFFF, 40, (1, 1), ()))
+
+
+@cocotb.test()
+async def test_link_reset(dut):
+    """Reset in the middle of a frame, then frames from the reset state."""
+    run = LinkRun(dut, stall=0.1)
+    await run.start()
+    await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
+    desc, frame_records, _ = run.plan((48, 32, 1, 0xFFFFFFFF, 40, (1, 0), ()))
+    task = cocotb.start_soon(run.bench.frame(desc, run.number, frame_records))
+    await ClockCycles(dut.clk_i, 700 + run.rng.randrange(300))
+    task.cancel()
+    dut.job_valid_i.value = 0
+    dut.frame_begin_i.value = 0
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    dut.rst_ni.value = 1
+    run.model = Encoder()
+    run.reference = None
+    await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
+    await run.code((48, 32, 2, 0xFFFFFFFF, 40, (2, 1), ()))
+    assert int(dut.intra_req_o.value) == 0, "INTRA_REQ after two accepted frames"
+
+
+@cocotb.test()
+async def test_link_random(dut):
+    """Random sizes, weights, vectors and budgets, so that candidates meet in close costs."""
+    run = LinkRun(dut, stall=0.2)
+    await run.start()
+    rng = random.Random(SEED + 7)
+    width, height = 80, 48
+    for _ in range(6):
+        weight = rng.choice([0, 1, 8, 40, 200, 1000, 5000])
+        step = (rng.randint(-4, 4), rng.randint(-4, 4))
+        rows_per_slice = rng.choice([1, 2, 3])
+        budget = rng.choice([0xFFFFFFFF, None, 4000, 9000])
+        await run.code((width, height, rows_per_slice, budget, weight, step, ()))
+    dut._log.info("types skip %d inter %d intra %d fallback %d", *run.counts)
+    assert min(run.counts) > 0, f"the random frames miss a type: {run.counts}"
+
+
+@cocotb.test()
+async def test_link_close(dut):
+    """Weights set from the model so that two candidates of an MB cost the same or one apart."""
+    run = LinkRun(dut, stall=0.0)
+    await run.start()
+    await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
+    # a still picture predicted with a zero vector, where skip and inter tie at a weight of 0
+    result = await run.code((48, 32, 1, 0xFFFFFFFF, 0, (0, 0), (), 0))
+    ties = sum(decision.costs.get(link.MB_SKIP) == decision.costs.get(link.MB_INTER) for decision in result.decisions)
+    assert ties > 0, "no skip and inter tie in the still frame"
+    margins = 0
+    for offset in (0, 1, 0, 1):
+        spec = (48, 32, 1, 0xFFFFFFFF, 0, (2, -1), (), 4)
+        planned = run.plan(spec)
+        probe = copy.deepcopy(run.model).encode_frame(planned[0], run.banks, planned[2])
+        weight = None
+        for decision in probe.decisions:
+            costs, bits = decision.costs, decision.candidate_bits
+            if link.MB_INTER in costs and link.MB_INTRA in costs and bits[link.MB_INTER] != bits[link.MB_INTRA]:
+                # 16 D + w b equal for both at w = 16 dD / -db, with w = 0 in the probe
+                numerator = costs[link.MB_INTRA] - costs[link.MB_INTER]
+                denominator = bits[link.MB_INTER] - bits[link.MB_INTRA]
+                if denominator and 0 < numerator // denominator + offset < 0x10000:
+                    weight = numerator // denominator + offset
+                    break
+        if weight is None:
+            continue
+        planned[0]["lambda"] = weight
+        await run.code(spec, planned=planned)
+        margins += 1
+    assert margins > 0, "no MB with inter and intra at a reachable weight"
+    # a budget that admits the cheapest candidate of the first MB with no bit to spare
+    spec = (48, 32, 1, 0xFFFFFFFF, 40, (1, 1), (), 4)
+    planned = run.plan(spec)
+    probe = copy.deepcopy(run.model).encode_frame(planned[0], run.banks, planned[2])
+    first = probe.decisions[0]
+    columns = 3
+    assert first.bits >= probe.fb_current, "the first MB is cheaper than a fallback"
+    planned[0]["budget"] = link.SLICE_RESERVE + first.bits + (columns - 1) * probe.fb_current
+    result = await run.code(spec, planned=planned)
+    assert result.decisions[0].mb_type == first.mb_type and not result.decisions[0].forced, (
+        "the exact budget changed the model's first decision")

@@ -1,0 +1,156 @@
+"""Reference symbol stream for the jv_sym testbench, written from the specification.
+
+It follows sections "Symbols" (JPEG MCUs with DC differences, fill and fallback MCUs, row ends) and
+"Link mode" (sections "Residual coding" and "Macroblock syntax"), with the symbol flags of the unit
+interface manual.
+"""
+
+from dataclasses import dataclass, field
+
+SK_CODE = 0
+SK_ROW_END = 1
+SK_ABORT = 2
+
+MCU_CODED = 0
+MCU_FALLBACK = 1
+MCU_FILL = 2
+MCU_ABORT = 3
+
+MB_SKIP = 0
+MB_INTER = 1
+MB_INTRA = 2
+MB_FALLBACK = 3
+
+CF_GRAY = 0
+CF_420 = 1
+CF_422 = 2
+CF_444 = 3
+
+TABLE_SIDE = 4
+SIDE_MODE_BASE = 4
+SIDE_MVD_BASE = 8
+
+ZIGZAG = (
+    0, 1, 8, 16, 9, 2, 3, 10, 17, 24, 32, 25, 18, 11, 4, 5,
+    12, 19, 26, 33, 40, 48, 41, 34, 27, 20, 13, 6, 7, 14, 21, 28,
+    35, 42, 49, 56, 57, 50, 43, 36, 29, 22, 15, 23, 30, 37, 44, 51,
+    58, 59, 52, 45, 38, 31, 39, 46, 53, 60, 61, 54, 47, 55, 62, 63,
+)
+
+# components of the blocks of an MCU, in coding order
+LAYOUT = {
+    CF_GRAY: ("Y",),
+    CF_420: ("Y", "Y", "Y", "Y", "Cb", "Cr"),
+    CF_422: ("Y", "Y", "Cb", "Cr"),
+    CF_444: ("Y", "Cb", "Cr"),
+}
+
+
+@dataclass
+class Sym:
+    kind: int
+    table: int = 0
+    symbol: int = 0
+    extra: int = 0
+    extra_len: int = 0
+    mcu_last: bool = False
+    slice_last: bool = False
+    frame_last: bool = False
+
+
+@dataclass
+class Mcu:
+    kind: int
+    blocks: list = field(default_factory=list)
+    first_in_row: bool = False
+    last_in_row: bool = False
+    last_in_slice: bool = False
+    last_in_frame: bool = False
+    mb_type: int = MB_SKIP
+    mvd_x: int = 0
+    mvd_y: int = 0
+    modes: tuple = (0, 0, 0, 0)
+
+
+def category(value):
+    return abs(value).bit_length()
+
+
+def extra_bits(value, size):
+    return value if value >= 0 else value + (1 << size) - 1
+
+
+def coded(table, value, base=0):
+    size = category(value)
+    return Sym(SK_CODE, table, base + size, extra_bits(value, size), size)
+
+
+def block_symbols(block, dc_value, dc_table, ac_table, dc_only):
+    """DC category and extra bits of dc_value, then run/size symbols of the AC coefficients in zigzag order."""
+    syms = [coded(dc_table, dc_value)]
+    last = 0 if dc_only else max((i for i in range(1, 64) if block[ZIGZAG[i]] != 0), default=0)
+    run = 0
+    for i in range(1, last + 1):
+        value = block[ZIGZAG[i]]
+        if value == 0:
+            run += 1
+            continue
+        while run >= 16:
+            syms.append(Sym(SK_CODE, ac_table, 0xF0))
+            run -= 16
+        size = category(value)
+        syms.append(Sym(SK_CODE, ac_table, (run << 4) | size, extra_bits(value, size), size))
+        run = 0
+    if last != 63:
+        syms.append(Sym(SK_CODE, ac_table, 0x00))
+    return syms
+
+
+def jpeg_symbols(mcus, chroma):
+    out = []
+    predictors = {}
+    for mcu in mcus:
+        if mcu.kind == MCU_ABORT:
+            out.append(Sym(SK_ABORT, slice_last=True, frame_last=True))
+            break
+        if mcu.first_in_row:
+            predictors = {"Y": 0, "Cb": 0, "Cr": 0}
+        syms = []
+        for index, component in enumerate(LAYOUT[chroma]):
+            dc_table, ac_table = (0, 1) if component == "Y" else (2, 3)
+            if mcu.kind == MCU_FILL:
+                syms += [Sym(SK_CODE, dc_table, 0), Sym(SK_CODE, ac_table, 0x00)]
+                continue
+            block = mcu.blocks[index]
+            syms += block_symbols(block, block[0] - predictors[component], dc_table, ac_table,
+                                  mcu.kind == MCU_FALLBACK)
+            predictors[component] = block[0]
+        syms[-1].mcu_last = True
+        out += syms
+        if mcu.last_in_row:
+            out.append(Sym(SK_ROW_END, slice_last=mcu.last_in_slice, frame_last=mcu.last_in_frame))
+    return out
+
+
+def link_symbols(mcus):
+    out = []
+    for mcu in mcus:
+        if mcu.kind == MCU_ABORT:
+            out.append(Sym(SK_ABORT, slice_last=True, frame_last=True))
+            break
+        mb_type = mcu.mb_type if mcu.kind == MCU_CODED else MB_FALLBACK
+        syms = [Sym(SK_CODE, TABLE_SIDE, mb_type)]
+        if mb_type == MB_INTER:
+            syms += [coded(TABLE_SIDE, mcu.mvd_x, SIDE_MVD_BASE), coded(TABLE_SIDE, mcu.mvd_y, SIDE_MVD_BASE)]
+        elif mb_type == MB_INTRA:
+            syms += [Sym(SK_CODE, TABLE_SIDE, SIDE_MODE_BASE + mode) for mode in mcu.modes]
+        if mb_type != MB_SKIP:
+            for index, component in enumerate(LAYOUT[CF_420]):
+                dc_table, ac_table = (0, 1) if component == "Y" else (2, 3)
+                block = [0] * 64 if mcu.kind == MCU_FILL else mcu.blocks[index]
+                syms += block_symbols(block, block[0], dc_table, ac_table, mb_type == MB_FALLBACK)
+        syms[-1].mcu_last = True
+        out += syms
+        if mcu.last_in_slice:
+            out.append(Sym(SK_ROW_END, slice_last=True, frame_last=mcu.last_in_frame))
+    return out

@@ -1,0 +1,329 @@
+`include "jv_assert.svh"
+
+module jv_pack_link_hdr
+  import jv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                   start_i,
+    input  logic                   room_i,
+    input  logic [      DIM_W-1:0] width_i,
+    input  logic [      DIM_W-1:0] height_i,
+    input  logic [      MCU_W-1:0] rows_i,
+    input  logic [FRAME_NUM_W-1:0] frame_num_i,
+    input  logic [   SET_ID_W-1:0] set_id_i,
+    input  logic                   carry_i,
+    output logic                   busy_o,
+    output logic                   done_o,
+
+    // table reads
+    output logic                   qt_rd_en_o,
+    output logic                   qt_rd_table_o,
+    output logic      [       5:0] qt_rd_index_o,
+    input  logic      [   Q_W-1:0] qt_rd_data_i,
+    output logic                   lk_valid_o,
+    output jv_table_e              lk_table_o,
+    output logic      [ SYM_W-1:0] lk_symbol_o,
+    input  logic      [CLEN_W-1:0] lk_len_i,
+    input  logic                   lk_perr_i,
+
+    // one byte per cycle, the parity flag with the byte of a failed read
+    output logic            grp_valid_o,
+    output logic      [7:0] grp_byte_o,
+    output logic            grp_last_o,
+    output logic            grp_perr_o,
+    output jv_tuser_t       grp_tuser_o
+);
+
+  typedef enum logic [2:0] {
+    LH_IDLE,
+    LH_LEAD,
+    LH_QT,
+    LH_SET,
+    LH_LENGTH
+  } state_e;
+
+  typedef enum logic [1:0] {
+    SRC_CONST,
+    SRC_QT,
+    SRC_LENGTH
+  } source_e;
+
+  localparam logic [7:0] LEAD_LAST = 8'd10;
+  localparam logic [7:0] QT_LAST = 8'd127;
+  localparam logic [7:0] SET_LAST = 8'd1;
+  localparam logic [SYM_W-1:0] DC_LAST = SYM_W'(DC_SYMS - 1);
+  localparam logic [SYM_W-1:0] AC_LAST = 8'hFA;
+  localparam logic [SYM_W-1:0] SIDE_LAST = SYM_W'(SIDE_SYMS - 1);
+  localparam logic [3:0] AC_SIZE_LAST = 4'd10;
+  localparam logic [3:0] RUN_ZRL = 4'd15;
+
+  state_e state_q;
+  logic [7:0] index_q;
+  jv_table_e table_q;
+  logic [SYM_W-1:0] symbol_q;
+  logic carry_q;
+  logic issue;
+  logic last_byte;
+  logic table_end;
+  logic [SYM_W-1:0] symbol_next;
+  logic [7:0] const_byte;
+  source_e source;
+
+  assign issue = state_q != LH_IDLE && room_i;
+
+  // zigzag position to natural index
+  function automatic logic [5:0] natural_index(logic [5:0] zigzag);
+    logic [63:0][5:0] order;
+    order = {
+      6'd63,
+      6'd62,
+      6'd55,
+      6'd47,
+      6'd54,
+      6'd61,
+      6'd60,
+      6'd53,
+      6'd46,
+      6'd39,
+      6'd31,
+      6'd38,
+      6'd45,
+      6'd52,
+      6'd59,
+      6'd58,
+      6'd51,
+      6'd44,
+      6'd37,
+      6'd30,
+      6'd23,
+      6'd15,
+      6'd22,
+      6'd29,
+      6'd36,
+      6'd43,
+      6'd50,
+      6'd57,
+      6'd56,
+      6'd49,
+      6'd42,
+      6'd35,
+      6'd28,
+      6'd21,
+      6'd14,
+      6'd7,
+      6'd6,
+      6'd13,
+      6'd20,
+      6'd27,
+      6'd34,
+      6'd41,
+      6'd48,
+      6'd40,
+      6'd33,
+      6'd26,
+      6'd19,
+      6'd12,
+      6'd5,
+      6'd4,
+      6'd11,
+      6'd18,
+      6'd25,
+      6'd32,
+      6'd24,
+      6'd17,
+      6'd10,
+      6'd3,
+      6'd2,
+      6'd9,
+      6'd16,
+      6'd8,
+      6'd1,
+      6'd0
+    };
+    return order[zigzag];
+  endfunction
+
+  // sync, frame number, size and rows per slice
+  function automatic logic [7:0] lead_byte(logic [7:0] index, logic [15:0] frame_num,
+                                           logic [15:0] width, logic [15:0] height,
+                                           logic [15:0] rows);
+    logic [7:0] lead;
+    case (index)
+      8'd0: lead = LINK_SYNC0;
+      8'd1: lead = LINK_SYNC1;
+      8'd2: lead = LINK_KIND_HEADER;
+      8'd3: lead = frame_num[15:8];
+      8'd4: lead = frame_num[7:0];
+      8'd5: lead = width[15:8];
+      8'd6: lead = width[7:0];
+      8'd7: lead = height[15:8];
+      8'd8: lead = height[7:0];
+      8'd9: lead = rows[15:8];
+      default: lead = rows[7:0];
+    endcase
+    return lead;
+  endfunction
+
+  // code lengths in ascending symbol value, where ZRL sits between run 14 and run 15
+  always_comb begin
+    table_end   = 1'b0;
+    symbol_next = symbol_q + 1'b1;
+    unique case (table_q)
+      TBL_DC_LUMA, TBL_DC_CHROMA: table_end = symbol_q == DC_LAST;
+      TBL_AC_LUMA, TBL_AC_CHROMA: begin
+        table_end = symbol_q == AC_LAST;
+        if (symbol_q[3:0] == AC_SIZE_LAST) begin
+          symbol_next[7:4] = symbol_q[7:4] + 1'b1;
+          symbol_next[3:0] = symbol_q[7:4] + 1'b1 == RUN_ZRL ? 4'd0 : 4'd1;
+        end
+      end
+      default: table_end = symbol_q == SIDE_LAST;
+    endcase
+  end
+
+  always_comb begin
+    const_byte = 8'h00;
+    source = SRC_CONST;
+    last_byte = 1'b0;
+    unique case (state_q)
+      LH_LEAD: begin
+        const_byte = lead_byte(index_q, frame_num_i, 16'(width_i), 16'(height_i), 16'(rows_i));
+      end
+      LH_QT:   source = SRC_QT;
+      LH_SET: begin
+        const_byte = index_q[0] ? {7'b0, carry_q} : set_id_i;
+        last_byte  = index_q[0] && !carry_q;
+      end
+      LH_LENGTH: begin
+        source = SRC_LENGTH;
+        last_byte = table_q == TBL_SIDE && table_end;
+      end
+      default: ;
+    endcase
+  end
+
+  assign qt_rd_en_o = issue && state_q == LH_QT;
+  assign qt_rd_table_o = index_q[6];
+  assign qt_rd_index_o = natural_index(index_q[5:0]);
+  assign lk_valid_o = issue && state_q == LH_LENGTH;
+  assign lk_table_o = table_q;
+  assign lk_symbol_o = symbol_q;
+
+  // byte sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= LH_IDLE;
+      index_q  <= '0;
+      table_q  <= TBL_DC_LUMA;
+      symbol_q <= '0;
+      carry_q  <= 1'b0;
+    end else if (start_i) begin
+      state_q  <= LH_LEAD;
+      index_q  <= '0;
+      table_q  <= TBL_DC_LUMA;
+      symbol_q <= '0;
+      carry_q  <= carry_i;
+    end else if (issue) begin
+      index_q <= index_q + 1'b1;
+      unique case (state_q)
+        LH_LEAD: begin
+          if (index_q == LEAD_LAST) begin
+            state_q <= LH_QT;
+            index_q <= '0;
+          end
+        end
+        LH_QT: begin
+          if (index_q == QT_LAST) begin
+            state_q <= LH_SET;
+            index_q <= '0;
+          end
+        end
+        LH_SET: begin
+          if (index_q == SET_LAST) begin
+            state_q <= carry_q ? LH_LENGTH : LH_IDLE;
+          end
+        end
+        LH_LENGTH: begin
+          symbol_q <= symbol_next;
+          if (table_end) begin
+            symbol_q <= '0;
+            if (table_q == TBL_SIDE) begin
+              state_q <= LH_IDLE;
+            end else begin
+              table_q <= jv_table_e'(table_q + 1'b1);
+            end
+          end
+        end
+        default: state_q <= LH_IDLE;
+      endcase
+    end
+  end
+
+  assign busy_o = state_q != LH_IDLE;
+  assign done_o = issue && last_byte;
+
+  // read latency alignment, quantization entries after one cycle and code lengths after two
+  logic h1_valid_q;
+  source_e h1_source_q;
+  logic [7:0] h1_byte_q;
+  logic h1_last_q;
+  logic h2_valid_q;
+  logic h2_length_q;
+  logic [7:0] h2_byte_q;
+  logic h2_last_q;
+  logic out_valid_q;
+  logic [7:0] out_byte_q;
+  logic out_last_q;
+  logic out_perr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h1_valid_q  <= 1'b0;
+      h2_valid_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_perr_q  <= 1'b0;
+    end else begin
+      h1_valid_q  <= issue;
+      h2_valid_q  <= h1_valid_q;
+      out_valid_q <= h2_valid_q;
+      out_perr_q  <= h2_valid_q && h2_length_q && lk_perr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      h1_source_q <= source;
+      h1_byte_q   <= const_byte;
+      h1_last_q   <= last_byte;
+    end
+    if (h1_valid_q) begin
+      h2_length_q <= h1_source_q == SRC_LENGTH;
+      h2_byte_q   <= h1_source_q == SRC_QT ? qt_rd_data_i : h1_byte_q;
+      h2_last_q   <= h1_last_q;
+    end
+    if (h2_valid_q) begin
+      out_byte_q <= h2_length_q ? 8'(lk_len_i) : h2_byte_q;
+      out_last_q <= h2_last_q;
+    end
+  end
+
+  assign grp_valid_o = out_valid_q;
+  assign grp_byte_o  = out_byte_q;
+  assign grp_last_o  = out_last_q;
+  assign grp_perr_o  = out_perr_q;
+
+  always_comb begin
+    grp_tuser_o = '0;
+    grp_tuser_o.kind = PKT_LINK_HEADER;
+    grp_tuser_o.frame_num = frame_num_i;
+  end
+
+  // checks
+  `JV_ASSERT(start_idle_a, !start_i || state_q == LH_IDLE)
+  `JV_ASSERT(perr_valid_a, !out_perr_q || out_valid_q)
+  `JV_ASSERT(length_range_a,
+             !(h2_valid_q && h2_length_q && !lk_perr_i) || lk_len_i <= CLEN_W'(CODE_W))
+
+endmodule
