@@ -19,7 +19,7 @@ First review
      - With three MCUs queued ahead of a slice's last record, the slice's TLAST leaves about 1,500 cycles after that record, and a small slice could wait behind a 40,000-cycle table build.
      - high
      - jv_mbuf holds a slice's last record at the port until the frame header has left, jv_md is idle and jv_sym holds at most one MCU. The whole record is held, because a short record can end on any beat.
-     - top_regs: SliceLatency (all-nonzero 4:2:0 MCUs behind a full pipeline, slices of one and two MCUs, worst 764 cycles against 1,200), top_review: SliceLatencyShortLast (the last record of every slice cut short, worst 402 cycles). The link part is not built yet.
+     - top_regs: SliceLatency (all-nonzero 4:2:0 MCUs behind a full pipeline, slices of one and two MCUs, worst 764 cycles against 1,200), top_review: SliceLatencyShortLast (the last record of every slice cut short, worst 402 cycles), top_link: LinkSliceLatency (all-nonzero link MBs behind a full pipeline, worst 751 cycles).
    * - DR-2
      - The next frame's records were length-checked against the previous frame's descriptor during a drain, so a format or size change raised false errors.
      - high
@@ -29,12 +29,12 @@ First review
      - An inter candidate costed before the previous decision used the wrong predictors, so counted and packed bits differed.
      - medium
      - Link residual DC is coded directly, and context-dependent symbols are recounted after the decision.
-     - Not covered: link mode is not built.
+     - top_link: CountedBits (SLICE_BITS against the model across decisions that change the vector predictor), LastMbBudget (a budget that the last MB's cost decides), LinkSequences (every packet equal to the model's byte for byte), md_link (per-MB bits, decisions and coefficients against the model).
    * - DR-4
      - With a quantizer entry of 1, link residuals fall outside JPEG's DC and AC categories.
      - high
      - Link frames require every entry to be at least 2, and a frame with an entry of 1 is rejected.
-     - Not covered: link mode is not built. JPEG residuals are bounded by the transform and stay inside the categories (xfm suite asserts q fits its width).
+     - top_link: QuantEntryOne (an entry of 1 in either table, rejected with EVENT.REJECT and nothing emitted), ExtremeResiduals (residuals of plus and minus 255 at entries of 2, decoded by the model and equal to it), xfm: the inverse tests (extreme residual blocks, G within 13 bits). JPEG residuals are bounded by the transform and stay inside the categories (xfm suite asserts q fits its width).
    * - DR-5
      - A slice of 69,632 MCUs does not fit DRI's 16-bit field.
      - medium
@@ -69,12 +69,12 @@ First review
      - A parity error left a short restart interval and a later slice met the same entry.
      - medium
      - In JPEG mode a parity error pads the open row and ends the frame with EOI, and the default set is current from the next frame.
-     - top_frames: ParityError, top_review: ParityMidFrame, pack: test_parity_abort. The link part is not built yet.
+     - top_frames: ParityError, top_review: ParityMidFrame, pack: test_parity_abort. In the link mode a parity error ends the frame after closing the open slice packet (pack: the link parity test). The link part of the fix, ending only the slice and coding the slices not yet started with the default set, is not built.
    * - DR-12
      - Budgets that were recomputed and hold: the build at one merge step per cycle, output bandwidth with stuffing, the link average and the intra chain.
      - none
      - none needed
-     - huff: build cycles (17,055 for the five tables, 32,795 for five 163-leaf tables, target 40,000), pack: test_throughput (55.9 bits per cycle of stuffed output sustained). The link figures are not measured yet.
+     - huff: build cycles (17,055 for the five tables, 32,795 for five 163-leaf tables, target 40,000), pack: test_throughput (55.9 bits per cycle of stuffed output sustained), intra: the chain time (51 cycles per luma block against 64), top_link: CyclesPerMb (at most 441.9 cycles per MB with the table build on a 16x6-MB frame, against 450). The full 1920x1080 figure is measured by top_link_full_frame under make test-long.
 
 Second review
 -------------
@@ -91,13 +91,13 @@ Second review
    * - R2-1
      - After reset or a size change, the first link frame could predict from a frame store that the decoder does not share.
      - high
-     - An intra frame is required after reset and after every change of the link frame size, until one is accepted and coded (specification, section "Link mode rules").
-     - Not built. In the test plan, section "Planned for the link mode".
+     - An intra frame is required after reset and after every change of the link frame size, until one is accepted and coded (specification, section "Link mode", subsection "Rules across frames").
+     - top_link: IntraRequests (the first link frame after reset and after a size change coded intra, STATUS.INTRA_REQ, not after JPEG frames or a rejected link frame).
    * - R2-2
      - A rejected link frame consumed the pending invalid rows and advanced the refresh records without coding anything.
      - high
-     - Rejection is decided first, and pending rows, the forced-intra request and the refresh band change only for an accepted frame (specification, section "Link mode rules").
-     - Not built for link mode. The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
+     - Rejection is decided first, and pending rows, the forced-intra request and the refresh band change only for an accepted frame (specification, section "Link mode", subsection "Rules across frames").
+     - top_link: IntraRequests and BudgetBelowLimit (a rejected link frame leaves STATUS.REF_BUF and STATUS.INTRA_REQ unchanged and writes nothing). Pending rows and the refresh band belong to recovery, which is not built. The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
    * - R2-3
      - A record without TLAST swallowed the next record, and every later record then counted as out of order.
      - high
@@ -106,7 +106,7 @@ Second review
    * - R2-4
      - A loss report was mapped to rows with the current frame's slice height and vector range instead of the lost frame's.
      - medium
-     - Slice height and vertical range are kept for the current and the four previous frames (specification, section "Link mode rules").
+     - Slice height and vertical range are kept for the current and the four previous frames (specification, section "Link mode", subsection "Rules across frames").
      - Not built. In the test plan, section "Planned for the link mode".
    * - R2-5
      - The guard did not reserve the restart markers inside a slice, so a one-slice 4096x2176 frame could overrun by about 542 bytes.

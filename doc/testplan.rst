@@ -88,10 +88,10 @@ Formal and coverage
 
 ``make formal`` runs SymbiYosys on three harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. The rate guard harness drives jv_md_guard with frames of up to three MCU columns and two MCU rows, any budget, code lengths of up to 16 bits in both table sets, and packer reports of D anywhere between the counted bits and their allowance. It checks the frame-start verdict, FB_BOUND, the lengths and fill cost handed to the bit counter and every MCU decision against a reference written from section "Rate guard" of the specification. The first frame starts in the cycle after reset. The check task allows any timing of results, reports and commits and proves to depth 40, which holds the frame-start check and the first MCU. The prove task takes every result and commit as early as the guard allows and proves to depth 48, which holds the first three MCUs of a slice, the third decided on a reported D. Both show that each decision equals the specification's, that U + c + (n - 1) F <= B holds for the chosen cost, and that B - U < n F never occurs in an admitted frame, so the fallback is never forced. The cover task reaches a rejected frame, fill, abort and fallback MCUs, a second slice, and coded and fallback MCUs from the third of a slice on within depth 48. Larger frames, MCUs past the third of a slice, a second frame after an accepted one and a reset during operation are left to simulation. Each harness also runs under ``make test`` as a formal suite, with random legal inputs and its assumptions checked as assertions. ``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review and top_cover, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches or when an exclusion matches no point. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU frame must match the model.
 
-Planned for the link mode
--------------------------
+Planned for recovery and link-mode errors
+-----------------------------------------
 
-These tests belong to units that are not built yet. Each case is fixed in the specification, section "Link mode rules", or in the design review.
+These tests belong to functions that are not built yet. Each case is fixed in the specification, section "Link mode", or in the design review.
 
 .. list-table::
    :header-rows: 1

@@ -655,7 +655,11 @@ After its decision jv_md waits until the next coefficient slot and the next reco
    * - qt_min_ok_o
      - out
      - logic
-     - every entry of tables 0 and 1 of the bank in desc_o is at least 2
+     - every entry of tables 0 and 1 of the bank in desc_o is at least 2, valid from the cycle after frame_begin_o
+   * - qt_dc_o
+     - out
+     - [1:0][Q_W-1:0]
+     - entry 0 of tables 0 and 1 of the bank in desc_o
    * - ref_buf_i, intra_req_i
      - in
      - logic

@@ -148,14 +148,19 @@ module jv_md_guard_fv
   logic [2:0] luma_count;
   logic [2:0] chroma_count;
 
+  // a link macroblock has the 4:2:0 blocks whatever CHROMA says
+  jv_chroma_e block_format;
+
+  assign block_format = desc_i.mode == MODE_LINK ? CF_420 : desc_i.chroma;
+
   always_comb begin
-    unique case (desc_i.chroma)
+    unique case (block_format)
       CF_GRAY: luma_count = 3'd1;
       CF_420:  luma_count = 3'd4;
       CF_422:  luma_count = 3'd2;
       default: luma_count = 3'd1;
     endcase
-    chroma_count = desc_i.chroma == CF_GRAY ? 3'd0 : 3'd2;
+    chroma_count = block_format == CF_GRAY ? 3'd0 : 3'd2;
   end
 
   // code length of the fallback type symbol of each set, as the lanes answered it

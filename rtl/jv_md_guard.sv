@@ -251,6 +251,11 @@ module jv_md_guard
   logic [MCU_BITS_W-1:0] fill_bits_q;
   logic [SETS-1:0][FB_W-1:0] fb_q;
 
+  // a link macroblock has the 4:2:0 blocks whatever CHROMA says
+  jv_chroma_e block_format;
+
+  assign block_format = desc_i.mode == MODE_LINK ? CF_420 : desc_i.chroma;
+
   always_ff @(posedge clk_i) begin
     if (checking_q && step_q == STEP_W'(STEP_MAX)) begin
       for (int set = 0; set < SETS; set++) begin
@@ -266,13 +271,13 @@ module jv_md_guard
     end
     if (checking_q && step_q == STEP_W'(STEP_SUM)) begin
       for (int set = 0; set < SETS; set++) begin
-        mcu_bound_q[set] <= times_blocks(block_bound_q[set][0], luma_blocks(desc_i.chroma)) +
-            times_blocks(block_bound_q[set][1], chroma_blocks(desc_i.chroma));
+        mcu_bound_q[set] <= times_blocks(block_bound_q[set][0], luma_blocks(block_format)) +
+            times_blocks(block_bound_q[set][1], chroma_blocks(block_format));
       end
       fill_bits_q <= MCU_BITS_W'(times_blocks(
-          fill_block_q[0], luma_blocks(desc_i.chroma)
+          fill_block_q[0], luma_blocks(block_format)
       )) + MCU_BITS_W'(times_blocks(
-          fill_block_q[1], chroma_blocks(desc_i.chroma)
+          fill_block_q[1], chroma_blocks(block_format)
       ));
     end
     if (checking_q && step_q == STEP_W'(STEP_BOUND)) begin

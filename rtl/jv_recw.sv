@@ -389,21 +389,10 @@ module jv_recw
   assign slot_done = w_fire && beat.slot_end;
 
   // write responses
-  logic error_q;
-
   assign axi_bready_o = active_q;
   assign b_fire = axi_bvalid_i && axi_bready_o;
   assign b_counted = b_fire && outstanding_q != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= 1'b0;
-    end else begin
-      error_q <= b_fire && axi_bresp_i != AXI_RESP_OKAY;
-    end
-  end
-
-  assign ev_axi_err_o = error_q;
+  assign ev_axi_err_o = b_fire && axi_bresp_i != AXI_RESP_OKAY;
   assign idle_o = busy_q == '0 && outstanding_q == '0;
 
   // checks

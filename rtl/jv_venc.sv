@@ -170,6 +170,7 @@ module jv_venc
   logic                                            rs_commit_ready;
   jv_recon_info_t                                  rs_commit;
   logic                                            recw_idle;
+  logic                                            recw_bready;
   logic                                            ev_axi_err;
   logic                                            ref_buf;
   logic                                            intra_req;
@@ -520,8 +521,8 @@ module jv_venc
       .axi_wdata_o      (axi_wdata_o),
       .axi_wstrb_o      (axi_wstrb_o),
       .axi_wlast_o      (axi_wlast_o),
-      .axi_bvalid_i     (axi_bvalid_i),
-      .axi_bready_o     (axi_bready_o),
+      .axi_bvalid_i     (axi_bvalid_i && init_done),
+      .axi_bready_o     (recw_bready),
       .axi_bid_i        (axi_bid_i),
       .axi_bresp_i      (axi_bresp_i),
       .idle_o           (recw_idle),
@@ -636,7 +637,10 @@ module jv_venc
       .ev_frame_done_o    (pack_ev_frame_done)
   );
 
-  assign parity_err = abort;
+  assign parity_err   = abort;
+
+  // responses wait for the end of the reset sweep like every other port
+  assign axi_bready_o = recw_bready && init_done;
 
   // a link frame is done once its reference writes are answered too
   logic done_wait_q;

@@ -184,9 +184,11 @@ class Bench:
             f"idle {idle} with {len(self.commits)} commits, {self.w_seen} beats, {self.b_seen} responses")
         free = int(dut.rs_free.value)
         assert free == self.expected_free(), f"rs_free {free:02b}, expected {self.expected_free():02b}"
-        if int(dut.ev_axi_err.value):
+        error_now = (int(dut.axi_bvalid.value) and int(dut.axi_bready.value)
+                     and int(dut.axi_bresp.value) != OKAY)
+        assert int(dut.ev_axi_err.value) == int(error_now), "error event not in the cycle of its response"
+        if error_now:
             self.err_pulses += 1
-            assert self.err_pulses <= self.b_errors, "error event without an error response"
 
         # commits
         if int(dut.rs_commit_valid.value) and int(dut.rs_commit_ready.value):

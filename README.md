@@ -1,23 +1,27 @@
 # Joist-VENC
 
-Joist-VENC is the back end of a low-delay video encoder for the transmitter of a wireless VR link. It takes MCU records from a motion-estimation stage, transforms and quantizes them, codes them with adaptive Huffman tables and sends a sliced bitstream, with a hard bit budget per slice, on one 480 MHz clock. This release codes ITU-T T.81 baseline JPEG. The block's own predictive link mode is specified in part and not yet built.
+Joist-VENC is the back end of a low-delay video encoder for the transmitter of a wireless VR link. It takes MCU and macroblock records from a motion-estimation stage, transforms and quantizes them, codes them with adaptive Huffman tables and sends a sliced bitstream, with a hard bit budget per slice, on one 480 MHz clock. A register selects per frame ITU-T T.81 baseline JPEG or the block's own predictive link mode, which chooses among skip, inter, intra and fallback macroblocks and writes its reconstruction to memory as the next frame's reference. Recovery from lost slices is not built yet.
 
 ```
-            APB4                                                   irq_o
-              |                                                      ^
-              v                                                      |
-          +---------+  shadow descriptor, reciprocals, events  +-----+
-          | jv_regs |------------------------------------------|
-          +---------+                                          
+            APB4                                                             irq_o
+              |                                                                ^
+              v                                                                |
+          +---------+  shadow descriptor, quantization entries, events   +-----+
+          | jv_regs |----------------------------------------------------|
+          +---------+
 records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+  64-bit
 --------->| jv_mbuf |------->| jv_md |-------->| jv_sym |---------->| jv_pack |--------> bitstream
 128-bit   +---------+        +-------+         +--------+           +---------+  TLAST per slice
-                              |    ^  lengths       | histogram        |  ^ codes, DHT
-                              v    |                v                  v  |
-                            +--------+          +-------------------------+
-                            | jv_xfm |          | jv_huff: default set,   |
-                            +--------+          | builder, code tables    |
-                                                +-------------------------+
+                            |  ^   |  |  lengths     | histogram        |  ^ codes, lengths
+                            v  |   |  v              v                  v  |
+                      +--------+   | +----------+  +-------------------------+
+                      | jv_xfm |<--+ | jv_intra |  | jv_huff: default set,   |
+                      +--------+     +----------+  | builder, code tables    |
+                                   |               +-------------------------+
+                                   v reconstruction
+                              +---------+  AXI4 128-bit
+                              | jv_recw |--------------> reference frame
+                              +---------+
 ```
 
 ## Features
@@ -28,7 +32,9 @@ records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+ 
 - Adaptive Huffman tables: each frame with CTRL.ADAPT set is counted, and optimal codes limited to 16 bits with the all-ones codeword reserved are built for the next frame with CTRL.ADAPT set in 17,055 cycles. Code tables are double buffered with a parity bit per entry.
 - A hard bit budget per slice. The rate guard codes an MCU only when the rest of the slice still fits at the fallback cost, and a frame whose budget cannot hold its largest slice is rejected at frame start.
 - Error handling that keeps the stream well formed and never hangs: short, overlong and out-of-order records, frames cut short by the next frame, records beyond a frame, and table parity errors, each with a sticky status bit, a counter and a maskable interrupt.
-- The AXI4 reference write master and the loss-report input are at the top level with their final signals. In this release the write master stays idle and loss reports are accepted and counted.
+- The link mode for 4:2:0 P frames: per macroblock the skip, inter, intra and fallback candidates are transformed, quantized, reconstructed with a bit-exact integer inverse transform and costed as 16 SSD plus LAMBDA times their exact bits, under the same hard slice budget. Intra prediction uses four luma 8x8 predictors chosen by SAD and chroma DC, from line buffers of the current reconstruction. Link frames leave as a frame-header packet and one packet per slice with a CRC-32, and an AXI4 write master stores each reconstruction as 16-beat luma and 8-beat chroma bursts in one of two alternating reference buffers.
+- The first link frame after reset and after a change of size is coded intra, and a link frame whose quantization entries are below 2 or whose budget cannot hold the fallback cost is rejected at frame start.
+- The loss-report input is at the top level with its final signals. In this release loss reports are accepted and counted.
 
 The interface is specified in [Joist-VENC interface](doc/interface.rst), the design in [Joist-VENC specification](doc/spec.rst), the unit ports in [Joist-VENC unit interfaces](doc/units.rst), the review findings in [Design review](doc/design_review.rst), and the tests in [Test plan](doc/testplan.rst). Software sees the registers through the C header [jv_venc_regs.h](sw/jv_venc_regs.h).
 
@@ -44,9 +50,9 @@ make lint elab test mutants
 | --- | --- |
 | lint | Verible format check, Verilator -Wall and slang on the flop build and on the ASAP7 macro build |
 | elab | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or multiply driven net, or a writable array over 4,096 bits outside the RAM macros |
-| test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff and jv_pack, the common blocks, and the top-level tests |
+| test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff, jv_pack, jv_sym, jv_intra, jv_recw and the link decision of jv_md, the common blocks, and the top-level tests of both modes |
 | mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
-| test-long | full 4096x2176 frames, outside CI |
+| test-long | full 4096x2176 JPEG frames and a 1920x1080 link frame pair, outside CI |
 | formal | SymbiYosys proofs of the packer, the canonical code assignment and the rate guard's budget, outside CI |
 | coverage | line and branch coverage of the RTL under the top-level suites, with reasoned exclusions, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
