@@ -579,14 +579,16 @@ class FrameDoneTiming(LinkTest):
 
         orders = set()
         wrong = []
-        for number, (width, height, stall_responses) in enumerate(((32, 16, False), (16, 16, True), (32, 16, True),
-                                                                   (32, 16, False), (16, 32, True))):
+        # responses held until some cycles after the last beat, or released at once with the output slowed
+        cases = [(32, 16, None), (16, 16, 30), (32, 16, 0), (32, 16, None), (16, 32, 1), (16, 16, 2), (32, 16, 3)]
+        for number, (width, height, delay) in enumerate(cases):
+            stall_responses = delay is not None
             scene = LinkScene(width, height, self.np_rng, pan=(1, 0))
             spec = LinkSpec(width, height, scene.frame(number), rows_per_slice=1)
             self.build_records(spec)
             if stall_responses:
                 self.store.ram.b_channel.pause = True
-                release = cocotb.start_soon(self.release_responses(spec))
+                release = cocotb.start_soon(self.release_responses(spec, delay))
             else:
                 self.bs.set_backpressure("toggle", seed=number)
             raised = len(self.raises)
@@ -600,6 +602,8 @@ class FrameDoneTiming(LinkTest):
             later = "response" if last_response > last_beat else "packet"
             orders.add(later)
             seen = self.raises[-1] - max(last_beat, last_response)
+            self.logger.info(f"frame {number}: last beat at edge {last_beat}, last response at edge {last_response}, "
+                             f"irq_o at edge {self.raises[-1]}")
             if seen != offset:
                 wrong.append(f"frame {number}: irq_o rises {seen} edges after the last {later} (beat at edge "
                              f"{last_beat}, response at edge {last_response}), {offset} after a JPEG frame's last beat")
@@ -609,12 +613,13 @@ class FrameDoneTiming(LinkTest):
         assert not wrong, "; ".join(wrong)
         assert orders == {"response", "packet"}, f"only the {orders} came last"
 
-    async def release_responses(self, spec):
-        """Hold B until every packet of the frame has left, so the last response comes after the last beat."""
-        wanted = len(self.bs.packets) + 1 + len(spec.slices())
-        while len(self.bs.packets) < wanted:
-            await ClockCycles(self.dut.clk, 10)
-        await ClockCycles(self.dut.clk, 30)
+    async def release_responses(self, spec, delay):
+        """Hold B until delay cycles after the frame's last beat, so the last response comes after it."""
+        wanted = len(self.ends) + 1 + len(spec.slices())
+        while len(self.ends) < wanted:
+            await RisingEdge(self.dut.clk)
+        if delay:
+            await ClockCycles(self.dut.clk, delay)
         self.store.ram.b_channel.pause = False
 
     async def watch(self):
