@@ -83,6 +83,31 @@ The script draws half of its lines from control logic and half from the datapath
 
    python tools/draw_mutants.py --count 6 --seed 25 rtl/jv_recw.sv rtl/jv_intra.sv rtl/jv_intra_line.sv rtl/jv_intra_neighbors.sv rtl/jv_intra_pkg.sv rtl/jv_intra_pred.sv rtl/jv_intra_sad.sv rtl/jv_xfm_dequant.sv rtl/jv_xfm_idct.sv rtl/jv_xfm_inverse.sv
 
+M015 and M018 were drawn before the script skipped checks. They sit in an assertion of jv_xfm and in the Kraft sum check of jv_huff_build, so the assertion that contains the fault is what fails.
+
+M026 changes the reset value of the flag in jv_intra_line that marks the line above as read. The flag is read only while the block engine is out of idle, and the engine leaves idle only at an MB start, which also clears the flag, so no test can see the fault. eqy starts its partitions from any state and cannot prove an equivalence that holds only from reset, so M026 is waived. dv/mutants/eqy/jv_intra_line_reset.sby proves from reset, by k-induction, that a copy of the mutated flag kept beside jv_intra equals the product's flag whenever the engine is out of idle (``sby -f jv_intra_line_reset.sby`` in that folder). ``make mutants`` accepts at most two waived mutants.
+
+The last full run of the table, with the link mode integrated, gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mutants
+     - drawn
+     - killed by a test
+     - proved equivalent by eqy
+     - waived
+   * - M001 to M024
+     - 24
+     - 23
+     - 1
+     - 0
+   * - M025 to M030
+     - 6
+     - 5
+     - 0
+     - 1
+
 Formal and coverage
 -------------------
 

@@ -24,6 +24,10 @@ SKIP = re.compile(
     r"default\s*:\s*begin\s*$|\)|\(\s*$|package\b|endpackage\b|case\s*\(|unique\s+case\s*\(|"
     r"[a-z_]+\s*:\s*begin\s*$|.*\bbegin\s*:|if\s*\(!rst_n)"
 )
+CHECKER = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
+CONDITIONAL = re.compile(r"`ifn?def\b")
+ENDIF = re.compile(r"`endif\b")
+MACRO_CALL = re.compile(r"^\s*`\w+\s*\(")
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|_en\b|_en_|enable|\bstart|\bdone|busy|full|empty")
 
 # fixed operator list: name, pattern, replacement
@@ -62,7 +66,7 @@ def invert_condition(code):
     return code[: match.start(1)] + "!(" + match.group(1) + ")" + code[match.end(1):]
 
 
-def protect(text):
+def protect(text, blank=" "):
     """Blank out ranges and width casts, whose arithmetic is not logic."""
     masked = list(text)
     depth = 0
@@ -70,11 +74,11 @@ def protect(text):
         if char == "[":
             depth += 1
         if depth:
-            masked[index] = " "
+            masked[index] = blank
         if char == "]":
             depth = max(depth - 1, 0)
     for match in re.finditer(r"\([^()]*\)'", text):
-        masked[match.start():match.end()] = " " * (match.end() - match.start())
+        masked[match.start():match.end()] = blank * (match.end() - match.start())
     return "".join(masked)
 
 
@@ -95,10 +99,12 @@ def mutate(code):
             return "invert_condition", inverted
     lhs, rhs = split_target(code)
     sep = ""
+    masked = protect(rhs)
     for name, pattern, replacement in OPERATORS:
-        match = re.search(pattern, rhs if name == "index_shift" else protect(rhs))
+        match = re.search(pattern, rhs if name == "index_shift" else masked)
         if not match:
             continue
+        start, end = match.span()
         if name == "index_shift":
             value = int(match.group(1))
             new = f"[{value - 1 if value else 1}]"
@@ -106,7 +112,14 @@ def mutate(code):
             new = str(int(match.group(1)) + 1)
         else:
             new = replacement
-        return name, lhs + sep + rhs[: match.start()] + new + rhs[match.end():]
+
+            # spaces matched around an operator must not swallow a blanked range or cast
+            kept = protect(rhs, "\0")
+            while start < end and kept[start] == "\0":
+                start += 1
+            while end > start and kept[end - 1] == "\0":
+                end -= 1
+        return name, lhs + sep + rhs[:start] + new + rhs[end:]
     return None
 
 
@@ -116,6 +129,8 @@ def candidates(files):
         path = Path(name)
         relative = path.resolve().relative_to(REPO).as_posix()
         in_block_comment = False
+        checker_depth = 0
+        macro_depth = 0
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             if "/*" in raw and "*/" not in raw:
                 in_block_comment = True
@@ -123,6 +138,18 @@ def candidates(files):
                 in_block_comment = "*/" not in raw
                 continue
             code = strip_comment(raw)
+
+            # simulation-only checkers and the lines of a macro call are not logic
+            if checker_depth:
+                checker_depth += len(CONDITIONAL.findall(code)) - len(ENDIF.findall(code))
+                continue
+            if CHECKER.match(code):
+                checker_depth = 1
+                continue
+            if macro_depth or MACRO_CALL.match(code):
+                macro_depth = max(macro_depth + code.count("(") - code.count(")"), 0)
+                continue
+
             if SKIP.match(code) or not mutate(code):
                 continue
             kind = "control" if CONTROL.search(code) else "datapath"

@@ -3,7 +3,8 @@
 usage: python tools/run_mutants.py [--table dv/mutants/table.tsv] --build DIR [--only M001]
 
 The catching test column holds a suite name from dv/suites.txt, optionally
-followed by a colon and one test name. The product tree is never edited.
+followed by a colon and one test name, or eqy and a proof script, or waived
+and the reason. The product tree is never edited.
 """
 
 import argparse
@@ -21,6 +22,7 @@ from run_suites import read_suites  # noqa: E402
 from runner import BUILD_FAILED, WATCHDOG_TAG  # noqa: E402
 
 RUNNER = REPO / "dv" / "common" / "runner.py"
+MAX_WAIVED = 2
 
 
 def read_table(path):
@@ -140,6 +142,11 @@ def main():
             return row, "no test assigned"
         if suite == "eqy":
             return row, prove(row, testcase, build / row["id"], args.timeout)
+        if suite == "waived":
+            shutil.copytree(REPO / "rtl", build / row["id"] / "rtl")
+            if not apply(row, build / row["id"] / "rtl"):
+                return row, "stale: line changed since the draw"
+            return row, "waived" if testcase.strip() else "waived without a reason"
         if suite not in suites:
             return row, f"unknown suite {suite}"
         if baseline_verdict[(suite, testcase)] != "pass":
@@ -174,9 +181,13 @@ def main():
         subset = [result for row, result in outcomes if row["kind"] == kind]
         kills = sum(result.startswith("killed") for result in subset)
         print(f"{kind}: {kills} of {len(subset)} killed")
-    print(f"{killed} killed ({proved} of them proved equivalent), {len(outcomes) - killed} not killed, "
-          f"of {len(outcomes)} mutants")
-    return 0 if killed == len(outcomes) else 1
+    waived = sum(result == "waived" for _, result in outcomes)
+    print(f"{killed} killed ({proved} of them proved equivalent), {waived} waived, "
+          f"{len(outcomes) - killed - waived} not killed, of {len(outcomes)} mutants")
+    if waived > MAX_WAIVED:
+        print(f"FAIL: {waived} mutants waived, at most {MAX_WAIVED} allowed")
+        return 1
+    return 0 if killed + waived == len(outcomes) else 1
 
 
 if __name__ == "__main__":

@@ -68,10 +68,16 @@ make lint elab test mutants
 | last record of a slice to its TLAST, worst case | at most 1,200 cycles | 764 cycles | test (top_regs: SliceLatency) |
 | 4:2:0 cycles per MCU, smooth, random and all-nonzero content | none in JPEG mode | 77, 328, 394 | test (top_regs: Throughput) |
 | full 4096x2176 4:2:0 frame, cycles per MCU | none in JPEG mode | 66 | test-long |
+| link cycles per MB over a 256x96 frame, no backpressure: intra frame, predicted frame, predicted frame with the table build | at most 450 | 263.2, 263.8, 441.9 | test (top_link: CyclesPerMb) |
+| link cycles per MB over a 1920x1080 frame, no backpressure: intra frame, predicted frame | at most 450 | 259.7, 259.1 | test-long (top_link_full_frame) |
+| last record of a link slice to its TLAST, worst case | at most 1,200 cycles | 751 cycles | test (top_link: LinkSliceLatency) |
+| link decision, commit to commit per MB, with the real transform and intra chain | none | 270.2 cycles | test (md_link) |
+| intra chain, first residual row to last reconstructed row of a luma block, with a 35-cycle transform stand-in | at most 64 cycles | 51 cycles | test (intra) |
+| inverse transform, last quantized column to first inverse row | none | 9 cycles | test (xfm) |
 | transform rate and latency | one row per cycle | one row per cycle, 12 cycles | test (xfm) |
 | packer rate, stuffing-heavy stream | one symbol per cycle | 0.9992 symbols and 55.9 output bits per cycle | test (pack) |
-| quantized coefficients against a double-precision DCT | equal except within 1/64 of a rounding boundary | no mismatch outside the exclusion in 6,697 blocks | test (xfm) |
-| mutants | all killed | 24 of 24 killed, one of them by an eqy equivalence proof | mutants |
+| quantized coefficients against a double-precision DCT | equal except within 1/64 of a rounding boundary | no mismatch outside the exclusion in 12,451 blocks, 5,736 of them from the inverse-transform tests | test (xfm) |
+| mutants | all killed or proved equivalent, at most two waived | 29 of 30 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof | mutants |
 | line and branch coverage, top_regs, top_frames, top_review and top_cover | 90% each | 100.0% of lines and 99.9% of branches after exclusions, 94.7% and 99.0% before | coverage |
 | gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met, both tests pass | gatesim |
 
@@ -80,7 +86,7 @@ make lint elab test mutants
 | slow corner (WC) | 313,161 | 44 | +286.7 ps | -60.0 ps |
 | fast corner (BC) | 313,161 | 44 | +941.8 ps | -60.0 ps |
 
-The synthesis figures are from make synth at 480 MHz (2,083 ps). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
+The synthesis figures are from make synth at 480 MHz (2,083 ps) on the RTL before the link-mode units were added, and have not been measured again. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
 make pnr lays the block out unit by unit, because the synthesized design has about 313,000 cells. Each unit runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, with DESIGN_NAME naming the unit) and the same SDC as make synth, which gives every port of a unit the block's budgets. A unit's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the unit has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing report fails the target. The figures below are slack on extracted parasitics for the RTL before the bit counter and quantizer were pipelined further.
 
@@ -93,13 +99,16 @@ make pnr lays the block out unit by unit, because the synthesized design has abo
 
 ## Known issues
 
-- The link mode is not built: jv_intra, jv_recw, the link decision and reconstruction, the inverse transform, reference invalidation and refresh. A frame with CTRL.MODE set to the link mode is rejected with EVENT.REJECT.
-- make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The proof of the region checks belongs to the link mode and is not written.
+- Recovery is not built: loss reports are only counted, and there is no reference map, row invalidation, region check, intra-refresh band or return to the default set after a lost header.
+- Link-mode errors are handled as the specification gives them in section "Errors in the link mode", which is simpler than the design review's fix: a broken or missing record becomes a fill MB instead of ending the slice, a write error response is flagged and counted but marks no rows invalid, and a parity error ends the whole frame instead of the slice.
+- The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
+- make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The link mode's per-MB guard is checked by simulation against the model only, and the proof of the region checks is not written because the region checks are not built.
 - make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
 - make pnr does not pass as a whole. jv_regs (about 51,000 cells, mostly the quantization and reciprocal tables in flops), jv_xfm (about 82,000) and jv_huff (about 134,000) have not been laid out, because they are past 40,000 cells and beyond this machine's memory, and their top modules have no size parameter. The four units in the table were laid out before the latest pipelining of jv_md_count and jv_xfm_quant and have not been laid out again.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
-- jv_xfm takes about 82,400 cells on its own (40 constant multipliers and 8 quantizer multipliers), the largest unit.
-- Six of the 30 mutants are not drawn yet. They are left for the link-mode units.
+- jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
+- make synth, make gatesim and make coverage have not been run on the RTL with the link-mode units; their figures above are from the JPEG-only RTL. make coverage's suite list does not include the link suites yet.
+- Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing.
 - Two backdoor tests of the RAM wrappers are skipped in the ASAP7 macro build, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
 - After a parity error, SLICE_BITS and the counts of later record events of the aborted frame depend on pipeline timing, as the specification allows.
