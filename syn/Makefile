@@ -9,12 +9,21 @@ NUM_CORES ?= 4
 ORFS = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
   WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(NUM_CORES)
 
-# the whole block is too large to lay out, so each unit gets its own layout, smallest first
-PNR_UNITS ?= jv_mbuf jv_sym jv_pack jv_md jv_regs jv_xfm jv_huff
+# the whole block is too large to lay out, so each unit gets its own layout, smallest first,
+# and the three units past 40,000 cells are laid out by their parts (syn/config.mk, JV_PARTS)
+PNR_UNITS ?= jv_mbuf jv_sym jv_pack jv_md
+# jv_regs_qt is laid out as its shapes of jv_ram_1r1w, each once for all its copies
+PNR_PARTS ?= jv_regs_div jv_regs_qt_rcp jv_regs_qt_qcol jv_regs_qt_q \
+  jv_xfm_row jv_xfm_col jv_xfm_quant \
+  jv_huff_tbl jv_huff_rom jv_huff_build jv_huff_hist jv_huff_dht
+PNR_MODULES ?= $(PNR_UNITS) $(PNR_PARTS)
+# parts past 40,000 cells that wait for a restructure (README, known issues): not laid out,
+# and the summary fails on them as missing
+PNR_WAITING ?= jv_huff_len
 ORFS_UNIT = $(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
-  WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(NUM_CORES)
+  WORK_HOME=$(PNR_DIR)/$* JV_LAYOUT=$* NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-report
 
 # one layout at a time, because each takes many gigabytes
 .NOTPARALLEL:
@@ -25,8 +34,13 @@ synth:
 	$(ORFS) run RUN_SCRIPT=$(REPO)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 	$(PYTHON) $(REPO)/tools/syn_report.py $(SYNTH_DIR)
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+# the summary fails on a missing module, so make pnr fails while one still waits
+pnr: $(addprefix pnr-,$(PNR_MODULES))
+	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING))
+
+# the summary of the layouts already run
+pnr-report:
+	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING))
 
 pnr-%:
 	mkdir -p $(PNR_DIR)/$*

@@ -1,11 +1,44 @@
 export PLATFORM = asap7
 
-# the whole block or one of its units, all from the same file list
+# the whole block, one of its units, or one part of the three units that are too large to
+# lay out whole, all from the same file list
 JV_UNITS = jv_regs jv_mbuf jv_md jv_xfm jv_sym jv_huff jv_pack
+# jv_regs_qt and jv_huff_len stay here for their synthesis figures, past 40,000 cells each
+JV_PARTS = jv_regs_div jv_regs_qt jv_regs_qt_q jv_regs_qt_qcol jv_regs_qt_rcp \
+  jv_xfm_row jv_xfm_col jv_xfm_quant \
+  jv_huff_hist jv_huff_build jv_huff_tbl jv_huff_len jv_huff_dht jv_huff_rom
+
+# a part is named by its layout; where its module is instantiated with other parameters
+# than its defaults, the layout names the module and the parameters of that instance
+# jv_regs_qt: the two copies of the quantization table, and the eight rows of the
+# quantization entries by column and of the reciprocals, one layout for each shape
+JV_MODULE_jv_regs_qt_q = jv_ram_1r1w
+JV_PARAMS_jv_regs_qt_q = DEPTH 256 WIDTH 8
+JV_MODULE_jv_regs_qt_qcol = jv_ram_1r1w
+JV_PARAMS_jv_regs_qt_qcol = DEPTH 32 WIDTH 8
+JV_MODULE_jv_regs_qt_rcp = jv_ram_1r1w
+JV_PARAMS_jv_regs_qt_rcp = DEPTH 32 WIDTH 21
+# jv_xfm: META_W is meta_t of jv_xfm, the row index and jv_xfm_tag_t, 3 + 8 bits; it must
+# follow jv_xfm_tag_t
+JV_MODULE_jv_xfm_col = jv_xfm_row
+JV_PARAMS_jv_xfm_row = IN_W 8 OUT_W 20 SHIFT 9 META_W 11
+JV_PARAMS_jv_xfm_col = IN_W 20 OUT_W 20 SHIFT 20 META_W 11
+JV_PARAMS_jv_xfm_quant = META_W 11
+
+# make pnr names the layout in JV_LAYOUT, and DESIGN_NAME alone still names a module
+ifdef JV_LAYOUT
+export DESIGN_NICKNAME = $(JV_LAYOUT)
+export DESIGN_NAME = $(or $(JV_MODULE_$(JV_LAYOUT)),$(JV_LAYOUT))
+else
 export DESIGN_NAME ?= jv_venc
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-ifeq ($(filter $(DESIGN_NAME),jv_venc $(JV_UNITS)),)
-$(error DESIGN_NAME $(DESIGN_NAME) is neither jv_venc nor a unit of it)
+JV_LAYOUT = $(DESIGN_NICKNAME)
+endif
+ifeq ($(filter $(JV_LAYOUT),jv_venc $(JV_UNITS) $(JV_PARTS)),)
+$(error layout $(JV_LAYOUT) is neither jv_venc nor a unit of it nor a part of a unit)
+endif
+ifneq ($(JV_PARAMS_$(JV_LAYOUT)),)
+export VERILOG_TOP_PARAMS = $(JV_PARAMS_$(JV_LAYOUT))
 endif
 
 ifndef JV_REPO
@@ -41,9 +74,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export SYNTH_MEMORY_MAX_BITS = 10752
 export MACRO_PLACE_HALO = 2 2
 
-# floorplan, placement and repair, the same for every unit
+# floorplan, placement and repair, the same for every module but the one utilization below
 # a core at 40 percent leaves room for hold buffers and for the pins of wide unit ports
-export CORE_UTILIZATION ?= 40
+# jv_huff_tbl is 14 small macros and few cells: at 40 percent their halos take 80 percent of
+# the core and the power grid finds no channel between them (PDN-0179)
+JV_UTILIZATION_jv_huff_tbl = 20
+export CORE_UTILIZATION ?= $(or $(JV_UTILIZATION_$(JV_LAYOUT)),40)
 export PLACE_DENSITY ?= 0.60
 # hold is repaired on estimated wires, so a margin keeps it positive on the extracted ones
 export HOLD_SLACK_MARGIN ?= 10

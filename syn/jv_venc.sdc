@@ -1,6 +1,12 @@
 # 480 MHz, times in picoseconds
 set clock_period 2083
-create_clock -name clk -period $clock_period [get_ports clk_i]
+# a part without a clock port (jv_huff_rom, the constant default tables) is timed against a
+# virtual clock of the same period, so its ports keep the budgets below
+if {[llength [get_ports -quiet clk_i]]} {
+  create_clock -name clk -period $clock_period [get_ports clk_i]
+} else {
+  create_clock -name clk -period $clock_period
+}
 set_clock_uncertainty 50 [get_clocks clk]
 
 # the neighbouring logic spends 30 percent of the cycle on each side

@@ -22,6 +22,21 @@ report_design_area
 
 puts "== routed [design_is_routed]"
 
+# signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts "== unrouted $unrouted"
+
 # every path group, the recovery and removal checks of the buffered reset included
 foreach corner $::env(CORNERS) {
   puts "== setup $corner"

@@ -1,6 +1,9 @@
-"""Summarize the routed layouts written by make pnr, one work folder per unit.
+"""Summarize the routed layouts written by make pnr, one work folder per module.
 
-usage: python tools/pnr_report.py UNIT_DIR [UNIT_DIR ...]
+usage: python tools/pnr_report.py MODULE_DIR [MODULE_DIR ...]
+
+Each folder is named by its layout (a unit or a part of one, syn/config.mk) and must hold
+that layout's logs; a missing folder, log or figure fails the module.
 """
 
 import argparse
@@ -42,17 +45,22 @@ def elapsed_seconds(text):
 def unit_summary(folder):
     errors = []
     row = {"unit": folder.name}
+    if not folder.is_dir():
+        row["minutes"] = 0.0
+        row["memory"] = None
+        return row, ["no layout folder, the module is not laid out"]
 
-    check = one_file(folder, "logs/*/*/*/6_3_check.log", errors, "check log")
-    found = sections(check.read_text()) if check else {}
-    for key in ("cells", "macros", "routed"):
+    # the logs of the layout that the folder is named after, not of another design
+    check = one_file(folder, f"logs/*/{folder.name}/*/6_3_check.log", errors, "check log")
+    found = sections(check.read_text(errors="replace")) if check else {}
+    for key in ("cells", "macros", "routed", "unrouted"):
         match = [name for name in found if re.fullmatch(rf"{key} \d+", name)]
         if match:
             row[key] = int(match[0].split()[1])
         else:
             errors.append(f"{key} section missing")
-    if row.get("routed") == 0:
-        errors.append("nets left unrouted")
+    if row.get("routed") == 0 or row.get("unrouted"):
+        errors.append(f"nets left unrouted ({show(row.get('unrouted'), 'd')})")
     if check and "end" not in found:
         errors.append("check log ends early")
 
@@ -66,22 +74,25 @@ def unit_summary(folder):
                 errors.append(f"negative {kind} slack at {corner}")
 
     # the stock metric, and the violation list of the router when it wrote one
-    metrics = one_file(folder, "logs/*/*/*/5_2_route.json", errors, "route metrics file")
+    metrics = one_file(folder, f"logs/*/{folder.name}/*/5_2_route.json", errors, "route metrics file")
     if metrics:
-        value = json.loads(metrics.read_text()).get("detailedroute__route__drc_errors")
+        try:
+            value = json.loads(metrics.read_text()).get("detailedroute__route__drc_errors")
+        except (json.JSONDecodeError, AttributeError):
+            value = None
         if value is None:
             errors.append("router DRC count missing")
         else:
             row["drc"] = int(value)
             if row["drc"]:
                 errors.append(f"{row['drc']} router DRC violations")
-    listing = sorted(folder.glob("reports/*/*/*/5_route_drc.rpt"))
+    listing = sorted(folder.glob(f"reports/*/{folder.name}/*/5_route_drc.rpt"))
     if listing and "drc" in row:
         listed = len(re.findall(r"^\s*violation type:", listing[0].read_text(), re.M))
         if listed != row["drc"]:
             errors.append(f"router DRC count {row['drc']} disagrees with {listed} listed")
 
-    texts = [log.read_text(errors="replace") for log in sorted(folder.glob("logs/*/*/*/*.log"))]
+    texts = [log.read_text(errors="replace") for log in sorted(folder.glob(f"logs/*/{folder.name}/*/*.log"))]
     row["minutes"] = sum(elapsed_seconds(text) for text in texts) / 60
     memory = [int(value) for text in texts for value in re.findall(r"Peak memory: (\d+)KB", text)]
     row["memory"] = max(memory) / 2**20 if memory else None
@@ -93,11 +104,11 @@ def show(value, form):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="print the layout summary of each unit")
+    parser = argparse.ArgumentParser(description="print the layout summary of each module")
     parser.add_argument("unit_dirs", nargs="+", type=Path)
     args = parser.parse_args()
 
-    heads = ["unit", "cells", "macros", "routed", "drc"]
+    heads = ["module", "cells", "macros", "unrouted", "drc"]
     heads += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
     heads += ["minutes", "peak GB"]
     print("  ".join(f"{head:>10}" for head in heads))
@@ -106,7 +117,7 @@ def main():
     for folder in args.unit_dirs:
         row, errors = unit_summary(folder)
         cells = [row["unit"], show(row.get("cells"), "d"), show(row.get("macros"), "d")]
-        cells += ["yes" if row.get("routed") else "no", show(row.get("drc"), "d")]
+        cells += [show(row.get("unrouted"), "d"), show(row.get("drc"), "d")]
         for corner in CORNERS:
             cells += [show(row.get(f"{kind} {corner}"), ".1f") for kind in ("setup", "hold")]
         cells += [show(row["minutes"], ".0f"), show(row["memory"], ".1f")]

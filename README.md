@@ -88,14 +88,49 @@ make lint elab test mutants
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps) on the RTL before the link-mode units were added, and have not been measured again. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out unit by unit, because the synthesized design has about 313,000 cells. Each unit runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, with DESIGN_NAME naming the unit) and the same SDC as make synth, which gives every port of a unit the block's budgets. A unit's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the unit has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing report fails the target. The figures below are slack on extracted parasitics for the RTL before the bit counter and quantizer were pipelined further.
+make pnr lays the block out module by module, because the synthesized design has about 313,000 cells. The four smaller units are laid out whole. jv_regs, jv_xfm and jv_huff are past 40,000 cells and are laid out by their parts, each below 40,000 cells A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. The only setting that differs between modules is the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list (PNR_WAITING, jv_huff_len) until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
 
-| unit | cells | macros | router DRC | setup WC | hold WC | setup BC | hold BC |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| jv_mbuf | 6,693 | 2 | 0 | +239.6 ps | +69.9 ps | +638.9 ps | +6.1 ps |
-| jv_sym | 16,184 | 8 | 0 | +429.5 ps | +71.8 ps | +963.8 ps | +7.5 ps |
-| jv_pack | 16,251 | 0 | 0 | +412.8 ps | +54.6 ps | +613.5 ps | +5.2 ps |
-| jv_md | 24,564 | 0 | 0 | +24.7 ps | +67.9 ps | +519.0 ps | +6.8 ps |
+The figures below are slack on extracted parasitics at commit ee8f690 of main.
+
+| module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| jv_mbuf | jv_mbuf | 4,516 | 2 | 0 | 0 | +493.8 ps | +68.2 ps | +654.2 ps | +6.4 ps |
+| jv_sym | jv_sym | 16,410 | 8 | 0 | 0 | +577.9 ps | +70.5 ps | +1,038.7 ps | +8.1 ps |
+| jv_pack | jv_pack | 16,880 | 0 | 0 | 0 | +423.9 ps | +54.6 ps | +619.5 ps | +6.5 ps |
+| jv_md | jv_md | 24,416 | 0 | 0 | 0 | +9.9 ps | +63.5 ps | +511.1 ps | +6.9 ps |
+| jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps |
+| jv_huff_tbl | jv_huff | 2,179 | 14 | 0 | 0 | +223.6 ps | +75.8 ps | +866.7 ps | +12.5 ps |
+| jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps |
+
+Parts of jv_regs, jv_xfm and jv_huff, with their cells after synthesis alone (make synth's flow step, ee8f690):
+
+| unit | part | module and parameters | cells after synthesis | copies in the unit | laid out |
+| --- | --- | --- | --- | --- | --- |
+| jv_regs | jv_regs_div | jv_regs_div | 259 | 1 | yes |
+| jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | not yet |
+| jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | not yet |
+| jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 8, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | not yet |
+| jv_xfm | jv_xfm_col | jv_xfm_row, IN_W 20, OUT_W 20, SHIFT 20, META_W 11 (column pass) | 30,852 | 1 | not yet |
+| jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
+| jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
+| jv_huff | jv_huff_build | jv_huff_build (builder, 12 macros) | 19,929 | 1 | not yet |
+| jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | yes, at 20 percent utilization (second attempt) |
+| jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
+| jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
+| jv_huff | jv_huff_len | jv_huff_len (length copies) | 46,755 | 1 | no, past 40,000 cells and without a size parameter (known issues) |
+
+Logic that sits in a unit's top, or in the top of jv_regs_qt, and in no laid-out module (synthesis with the parts as black boxes, ee8f690):
+
+| where | what | cells |
+| --- | --- | --- |
+| jv_regs | register file: control and frame registers, APB decode and read mux, reset sweep, event counters, interrupt, loss and write-response handling | 5,124 |
+| jv_regs_qt | write row decode and read address concatenation around the jv_ram_1r1w copies | 117 |
+| jv_xfm | level shift, row counter, the two transpose banks (2 x 8 x 8 x 20 bits), column read, reciprocal read-ahead and the coefficient and reciprocal registers before the quantizer | 6,406 |
+| jv_huff | set control, build control, cycle counter and the write index (jv_huff_index) | 398 |
+
+At main bdd52e7, which came after these layouts, jv_regs_qt also holds eight 32 x 8 column copies of the quantization entries (jv_regs_qt_qcol, 1,411 cells each, in the module list but not yet laid out) and the link-mode minimum flags (jv_regs_qt's own logic 1,414 cells), the register file of jv_regs has 6,213 cells and the top of jv_huff 343 cells without jv_huff_index.
+
+The cell counts above are the logic cells of the routed layout, buffers included, without fill, tap and antenna cells. The cell counts of the laid-out units differ from the earlier table because the RTL and the hold buffering changed. jv_md's worst setup path at WC runs from desc_i to u_guard.budget_q and passes through three hold buffers. Those buffers leave 9.9 ps of slack.
 
 ## Known issues
 
@@ -104,7 +139,11 @@ make pnr lays the block out unit by unit, because the synthesized design has abo
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The link mode's per-MB guard is checked by simulation against the model only, and the proof of the region checks is not written because the region checks are not built.
 - make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
-- make pnr does not pass as a whole. jv_regs (about 51,000 cells, mostly the quantization and reciprocal tables in flops), jv_xfm (about 82,000) and jv_huff (about 134,000) have not been laid out, because they are past 40,000 cells and beyond this machine's memory, and their top modules have no size parameter. The four units in the table were laid out before the latest pipelining of jv_md_count and jv_xfm_quant and have not been laid out again.
+- The layouts are of the JPEG-only RTL at commit ee8f690. Every unit that the link mode changed and the new jv_intra and jv_recw have not been laid out at the current RTL.
+- make pnr does not pass as a whole. These parts are not laid out yet: jv_regs_qt_q, jv_regs_qt_rcp, jv_regs_qt_qcol, jv_xfm_row, jv_xfm_col, jv_xfm_quant, jv_huff_build, jv_huff_hist and jv_huff_dht. Each is below 40,000 cells after synthesis alone. The summary fails on each of them as missing.
+- jv_huff_len (46,755 cells after synthesis) is not laid out. It has no size parameter. Both halves of the length table sit in flops, 412 x 5 bits each, 4,120 flops in all. The reason is read width: the four lanes read a half in every cycle, and no RAM wrapper has four read ports. The 412-to-1 read multiplexers of four lanes over two halves make up most of the cells. It is the candidate for the RAM wrappers, for example one read copy per lane. It waits for that restructure in PNR_WAITING.
+- jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
+- jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
 - make synth, make gatesim and make coverage have not been run on the RTL with the link-mode units; their figures above are from the JPEG-only RTL. make coverage's suite list does not include the link suites yet.
