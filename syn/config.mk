@@ -21,7 +21,7 @@ JV_PARAMS_jv_regs_qt_rcp = DEPTH 32 WIDTH 21
 # jv_xfm: META_W is meta_t of jv_xfm, the row index and jv_xfm_tag_t, 3 + 8 bits; it must
 # follow jv_xfm_tag_t
 JV_MODULE_jv_xfm_col = jv_xfm_row
-JV_PARAMS_jv_xfm_row = IN_W 8 OUT_W 20 SHIFT 9 META_W 11
+JV_PARAMS_jv_xfm_row = IN_W 9 OUT_W 20 SHIFT 9 META_W 11
 JV_PARAMS_jv_xfm_col = IN_W 20 OUT_W 20 SHIFT 20 META_W 11
 JV_PARAMS_jv_xfm_quant = META_W 11
 

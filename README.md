@@ -109,7 +109,7 @@ Parts of jv_regs, jv_xfm and jv_huff, with their cells after synthesis alone (ma
 | jv_regs | jv_regs_div | jv_regs_div | 259 | 1 | yes |
 | jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | not yet |
 | jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | not yet |
-| jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 8, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | not yet |
+| jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 8, OUT_W 20, SHIFT 9, META_W 11 (row pass, IN_W 9 at the current RTL) | 14,190 | 1 | not yet |
 | jv_xfm | jv_xfm_col | jv_xfm_row, IN_W 20, OUT_W 20, SHIFT 20, META_W 11 (column pass) | 30,852 | 1 | not yet |
 | jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
 | jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
