@@ -11,7 +11,7 @@ ORFS = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) 
 
 # the whole block is too large to lay out, so each unit gets its own layout, smallest first,
 # and the three units past 40,000 cells are laid out by their parts (syn/config.mk, JV_PARTS)
-PNR_UNITS ?= jv_mbuf jv_sym jv_pack jv_md
+PNR_UNITS ?= jv_mbuf jv_recw jv_sym jv_pack jv_intra jv_md
 # jv_regs_qt is laid out as its shapes of jv_ram_1r1w, each once for all its copies
 PNR_PARTS ?= jv_regs_div jv_regs_qt_rcp jv_regs_qt_qcol jv_regs_qt_q \
   jv_xfm_row jv_xfm_col jv_xfm_quant \
