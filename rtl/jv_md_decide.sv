@@ -504,6 +504,9 @@ module jv_md_decide
     cs_commit_o = '{
         kind: MCU_CODED,
         slot: cs_slot_q,
+        mcu_y: job_q.mcu_y,
+        dflt_set: 1'b0,
+        first_in_slice: job_q.first_in_slice,
         first_in_row: job_q.mcu_x == '0,
         last_in_row: job_q.last_in_row,
         last_in_slice: job_q.last_in_slice,

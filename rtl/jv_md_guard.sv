@@ -575,6 +575,9 @@ module jv_md_guard
   assign cs_commit_o = '{
           kind: kind_q,
           slot: commit_slot_q,
+          mcu_y: mcu_y_q,
+          dflt_set: 1'b0,
+          first_in_slice: 1'b0,
           first_in_row: row_start_q,
           last_in_row: last_in_row_q,
           last_in_slice: last_in_slice_q,

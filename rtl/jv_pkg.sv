@@ -278,7 +278,8 @@ package jv_pkg;
   typedef enum logic [1:0] {
     JOB_MCU   = 2'd0,
     JOB_FILL  = 2'd1,
-    JOB_ABORT = 2'd2
+    JOB_ABORT = 2'd2,
+    JOB_DROP  = 2'd3
   } jv_job_kind_e;
 
   typedef struct packed {
@@ -295,16 +296,21 @@ package jv_pkg;
   } jv_job_t;
 
   // coded MCU handed from jv_md to jv_sym
-  typedef enum logic [1:0] {
-    MCU_CODED    = 2'd0,
-    MCU_FALLBACK = 2'd1,
-    MCU_FILL     = 2'd2,
-    MCU_ABORT    = 2'd3
+  // a dropped MB is a link position after its slice ended early, coded as nothing
+  typedef enum logic [2:0] {
+    MCU_CODED    = 3'd0,
+    MCU_FALLBACK = 3'd1,
+    MCU_FILL     = 3'd2,
+    MCU_ABORT    = 3'd3,
+    MCU_DROP     = 3'd4
   } jv_mcu_kind_e;
 
   typedef struct packed {
     jv_mcu_kind_e                     kind;
     logic                             slot;
+    logic [MCU_W-1:0]                 mcu_y;
+    logic                             dflt_set;
+    logic                             first_in_slice;
     logic                             first_in_row;
     logic                             last_in_row;
     logic                             last_in_slice;
@@ -314,6 +320,13 @@ package jv_pkg;
     logic signed [MVD_W-1:0]          mvd_y;
     jv_intra_mode_e [LUMA_BLOCKS-1:0] modes;
   } jv_mcu_info_t;
+
+  // MB rows first to last of the reference, marked invalid
+  typedef struct packed {
+    logic             valid;
+    logic [MCU_W-1:0] first;
+    logic [MCU_W-1:0] last;
+  } jv_rows_t;
 
   // reconstruction slot handed from jv_md to jv_recw
   typedef struct packed {
