@@ -210,7 +210,7 @@ Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A v
    * - axi_bresp_i
      - in
      - 2
-     - a response other than OKAY sets EVENT.AXI_ERR
+     - a response other than OKAY sets EVENT.AXI_ERR and marks the MB row of the burst's tile invalid for the next link frame
 
 .. list-table:: Loss-report input
    :header-rows: 1
@@ -748,7 +748,7 @@ Events and interrupt
      - a record was discarded because it came before the first frame after reset, after the last MCU of its frame, or after its frame was rejected or ended by a parity error
    * - 5
      - PARITY
-     - a code table look-up failed its parity check and the frame was ended
+     - a code table look-up failed its parity check, and the frame was ended, or in the link mode the slice when the look-up was for MB data
    * - 6
      - REJECT
      - a frame was rejected at its frame-start check

@@ -147,7 +147,7 @@ The link mode codes 4:2:0 frames predictively for a receiver that keeps its own 
 Rules across frames
 ~~~~~~~~~~~~~~~~~~~
 
-* An intra frame is requested after reset and after a link frame ended by a parity error. The request clears only when a link frame has been accepted and coded as an intra frame. A link frame whose WIDTH or HEIGHT differs from those of the last accepted link frame is coded as an intra frame as well. In an intra frame every MB is coded as intra or fallback.
+* An intra frame is requested after reset and after a link frame whose frame-header packet was ended by a parity error. The request clears only when a link frame has been accepted and coded as an intra frame. A link frame whose WIDTH or HEIGHT differs from those of the last accepted link frame is coded as an intra frame as well. In an intra frame every MB is coded as intra or fallback.
 * Rejection is decided first at a link frame start. Pending invalid rows and the intra request are cleared, and the reference buffer changes, only for an accepted frame. A rejected link frame neither becomes the last accepted size nor raises the request.
 * Rows per slice and the vertical vector range of the current frame and of the four frames before it are kept, so a loss report is mapped to rows with the values of the frame it names and widened for each elapsed frame with that frame's range.
 * JPEG frames between link frames leave the reference, the reference buffer and the intra request unchanged.
@@ -261,7 +261,7 @@ The mode of a luma block is the available mode with the smallest sum of absolute
 Decision and cost
 ~~~~~~~~~~~~~~~~~
 
-The candidates are skip, inter, intra and fallback. Skip and inter are not candidates in an intra frame, and inter is not a candidate when abs(mv_x) exceeds VRANGE.HORIZONTAL or abs(mv_y) exceeds VRANGE.VERTICAL. Each candidate has the exact bit count b of its MB syntax (section "Macroblock syntax") from the code lengths of the slice's table set, with the vector difference taken against the decision of the previous MB, and the sum of squared differences D between the source and the candidate's reconstruction over the 384 samples of the MB. Its cost is
+The candidates are skip, inter, intra and fallback. Skip and inter are not candidates in an intra frame or when their region check fails (section "Reference map and region checks"), and inter is not a candidate when abs(mv_x) exceeds VRANGE.HORIZONTAL or abs(mv_y) exceeds VRANGE.VERTICAL. Each candidate has the exact bit count b of its MB syntax (section "Macroblock syntax") from the code lengths of the slice's table set, with the vector difference taken against the decision of the previous MB, and the sum of squared differences D between the source and the candidate's reconstruction over the 384 samples of the MB. Its cost is
 
   J = 16 D + LAMBDA b,
 
@@ -375,7 +375,54 @@ Each buffer holds MB tiles in two planes, laid out as below, with base the buffe
 
 A tile is one burst: 16 beats of 16 bytes for luma and 8 beats for chroma, with every byte strobe set, so a tile holds exactly the sample beats of a record. S must be a multiple of 256 of at least 256 times the MB columns, and O must leave the planes apart. The write order, outstanding-write limit and error responses of the write master are given in "Joist-VENC interface", section "Reference writes".
 
+Reference map and region checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference map holds one validity bit for each MB row of the reference, up to 136 rows. While a link frame is coded, the rows of its reconstruction that the reference buffer may not hold, or that a receiver may not hold, are collected as pending invalid rows. At the start of each accepted link frame the map is rebuilt, a row being valid when it is not pending, and the pending rows are then cleared. JPEG frames and rejected link frames change neither the map nor the pending rows. A link frame ends only after its last packet has left and its last write response has been accepted, so every mark of a frame is pending before the next frame starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - rows marked pending
+   * - a write response other than OKAY to a burst of the frame
+     - the MB row of the tile that the burst writes
+   * - a slice that ended early or was emitted empty (section "Errors in the link mode")
+     - every row of the slice
+   * - a slice ended by a parity error
+     - every row of the slice
+
+The region check of an MB in row y whose vector is (mv_x, mv_y) tests the rows from
+
+  floor(clamp(16y + mv_y, 0, 16 R - 1) / 16) to floor(clamp(16y + 15 + mv_y, 0, 16 R - 1) / 16),
+
+with R the number of MB rows, which are the rows that the luma prediction reads. The chroma prediction reads no row outside them. The check of inter passes when all these rows are valid in the map, and the check of skip when row y is valid. A vector past the top or bottom edge of the frame therefore tests row 0 or row R - 1, and one past a side edge tests the rows it would test inside the frame. The map has no column dimension.
+
 Errors in the link mode
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Record errors are handled as in section "Errors", with a fill MB wherever the JPEG mode issues a fill MCU, so every slice keeps all its MBs and the reconstruction stays defined. When a code look-up fails parity, jv_pack drops that symbol and every later symbol of the frame, pads the open byte, closes the open slice packet with its length and CRC and ends the frame. The reference buffer that such a frame was writing is then incomplete, and the next link frame is coded as an intra frame. A parity error while the frame header reads the code lengths completes the header packet with a CRC over the bytes sent, and the frame then ends with no slice packet. A write response other than OKAY raises EVENT.AXI_ERR and is otherwise ignored.
+Record errors raise the events of section "Errors" and end slices instead of issuing fill MBs, with jv_mbuf at the next MB position P of the open slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - outcome
+   * - short or overlong, at P
+     - SHORT_REC or LONG_REC, the open slice ends after the MB before P, the record is discarded with its excess beats up to TLAST
+   * - ahead of P inside the frame
+     - ORDER, the open slice ends after the MB before P, and every slice after it and before the record's slice is emitted empty. The record is taken at its own position when that is the first MB of its slice. Otherwise its slice is emitted empty too and the record is discarded.
+   * - behind P, at or after the position at which a slice of the frame last ended early
+     - discarded without an event, as one of the rest of that slice's records
+   * - any other record behind P, or outside the frame
+     - ORDER, discarded
+   * - a start-of-frame record while positions remain
+     - CUT_SHORT, the open slice ends after the last MB taken, and the slices after it are emitted empty. The record then waits as the start of the next frame.
+
+A slice that ends early leaves as a slice packet with the MBs coded before its end, its padding, its length and its CRC. A slice emitted empty is a slice packet without MB data, whose length is 0. The positions of a slice after its end are neither coded nor written to the reference buffer, they add nothing to SLICE_BITS, and every row of the slice is marked pending invalid. Each later slice starts at its first MB with its own guard state, as in an undisturbed frame.
+
+When a code look-up for an MB of a slice fails parity, jv_pack drops that symbol and every later symbol of the slice, pads the open byte, and closes the slice packet with its length and CRC. The slice's remaining MBs are still decided and written to the reference buffer, and every row of the slice is marked pending invalid. jv_huff makes the default set current. Each slice keeps the set that was current when jv_md decided its first MB, so the first slice after the failing one that uses the default set, named by identifier 0 in its header, is one whose first MB was decided after the failure, and which one that is depends on the timing of the pipeline. Every slice after it in the frame uses the default set too. The frame continues, and it ends with EVENT.FRAME_DONE as any other frame.
+
+A parity error while the frame header reads the code lengths completes the header packet with a CRC over the bytes sent. The frame then ends with no slice packet, as a JPEG frame ends on a parity error (section "Errors"), the reference buffer that it was writing is incomplete, and the next link frame is coded as an intra frame.
+
+A write response other than OKAY raises EVENT.AXI_ERR and marks the row of its burst's tile pending invalid. A response that arrives while no burst waits for one only raises EVENT.AXI_ERR. No error stops the block or the write master.
