@@ -25,18 +25,68 @@ module jv_huff_len
     input logic [      CLEN_W-1:0] wr_len_i
 );
 
-  // keep both halves in flops, because all four lanes read a half in every cycle and no
-  // RAM wrapper offers four read ports. each half is 2,060 bits, under the 4,096-bit limit
-  logic [CODE_ENTRIES-1:0][CLEN_W-1:0] half0_q;
-  logic [CODE_ENTRIES-1:0][CLEN_W-1:0] half1_q;
+  // each lane reads its own copy of each half. eight lengths share a RAM word, so a copy of
+  // 52 x 40 bits takes one fakeregfile_64x64 instead of four fakeregfile_128x64
+  localparam int unsigned PACK = 8;
+  localparam int unsigned SUB_W = $clog2(PACK);
+  localparam int unsigned WORDS = (CODE_ENTRIES + PACK - 1) / PACK;
+  localparam int unsigned WORD_W = PACK * CLEN_W;
+  localparam int unsigned WORD_AW = CODE_INDEX_W - SUB_W;
+
+  logic [LEN_LANES-1:0][1:0][PACK-1:0][CLEN_W-1:0] copy_rd_data;
+
+  // builder writes per half
+  logic [WORD_AW-1:0] wr_addr;
+  logic [1:0] half_wr;
+  logic [1:0] half_merge;
+
+  assign wr_addr = wr_index_i[CODE_INDEX_W-1:SUB_W];
+
+  // write merge
+  // the wrapper has no write mask, so a builder write reads its word from the lane 0 copy and
+  // writes the merged word into every copy of the half in the next cycle. a write to the word
+  // merged in the cycle before takes that word, because the RAM still returns the old one
+  logic merge_valid_q;
+  logic merge_half_q;
+  logic [WORD_AW-1:0] merge_addr_q;
+  logic [SUB_W-1:0] merge_sub_q;
+  logic [CLEN_W-1:0] merge_len_q;
+  logic merge_forward_q;
+  logic [PACK-1:0][CLEN_W-1:0] merge_last_q;
+  logic [PACK-1:0][CLEN_W-1:0] merge_base;
+  logic [PACK-1:0][CLEN_W-1:0] merge_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_valid_q <= 1'b0;
+    end else begin
+      merge_valid_q <= wr_valid_i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (wr_valid_i && !wr_half_i) begin
-      half0_q[wr_index_i] <= wr_len_i;
+    if (wr_valid_i) begin
+      merge_half_q    <= wr_half_i;
+      merge_addr_q    <= wr_addr;
+      merge_sub_q     <= wr_index_i[SUB_W-1:0];
+      merge_len_q     <= wr_len_i;
+      merge_forward_q <= merge_valid_q && merge_half_q == wr_half_i && merge_addr_q == wr_addr;
     end
-    if (wr_valid_i && wr_half_i) begin
-      half1_q[wr_index_i] <= wr_len_i;
+    if (merge_valid_q) begin
+      merge_last_q <= merge_word;
     end
+  end
+
+  assign merge_base = merge_forward_q ? merge_last_q : copy_rd_data[0][merge_half_q];
+
+  always_comb begin
+    merge_word = merge_base;
+    merge_word[merge_sub_q] = merge_len_q;
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_half_wr
+    assign half_wr[half]    = wr_valid_i && wr_half_i == 1'(half);
+    assign half_merge[half] = merge_valid_q && merge_half_q == 1'(half);
   end
 
   for (genvar lane = 0; lane < LEN_LANES; lane++) begin : g_lane
@@ -46,6 +96,7 @@ module jv_huff_len
     logic s1_hit_q;
     jv_set_e s1_set_q;
     logic [CODE_INDEX_W-1:0] s1_index_q;
+    logic [SUB_W-1:0] s1_sub;
     logic [CLEN_W-1:0] len_q;
 
     jv_huff_index u_index (
@@ -54,6 +105,37 @@ module jv_huff_len
         .index_o (index),
         .valid_o (index_valid)
     );
+
+    // word read with the entry index
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      logic read;
+      logic merge_read;
+      logic ram_rd_en;
+      logic [WORD_AW-1:0] ram_rd_addr;
+
+      assign read = rd_valid_i[lane] && !rd_dflt_i[lane]
+          && cur_set_i == (half == 0 ? SET_HALF0 : SET_HALF1);
+      assign merge_read = lane == 0 && half_wr[half];
+      assign ram_rd_en = read || merge_read;
+      assign ram_rd_addr = merge_read ? wr_addr : index[CODE_INDEX_W-1:SUB_W];
+
+      jv_ram_1r1w #(
+          .DEPTH(WORDS),
+          .WIDTH(WORD_W),
+          .MACRO(1'b1)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .wr_en_i  (half_merge[half]),
+          .wr_addr_i(merge_addr_q),
+          .wr_data_i(merge_word),
+          .rd_en_i  (ram_rd_en),
+          .rd_addr_i(ram_rd_addr),
+          .rd_data_o(copy_rd_data[lane][half])
+      );
+
+      // the builder writes only the back half, so a read never meets a write of its half
+      `JV_ASSERT_NEVER(read_write_a, read && (half_wr[half] || half_merge[half]))
+    end
 
     // stage 1, entry index
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,6 +155,7 @@ module jv_huff_len
     end
 
     assign rom_index_o[lane] = s1_index_q;
+    assign s1_sub = s1_index_q[SUB_W-1:0];
 
     // stage 2, length
     always_ff @(posedge clk_i) begin
@@ -80,9 +163,9 @@ module jv_huff_len
         if (!s1_hit_q) begin
           len_q <= '0;
         end else if (s1_set_q == SET_HALF0) begin
-          len_q <= half0_q[s1_index_q];
+          len_q <= copy_rd_data[lane][0][s1_sub];
         end else if (s1_set_q == SET_HALF1) begin
-          len_q <= half1_q[s1_index_q];
+          len_q <= copy_rd_data[lane][1][s1_sub];
         end else begin
           len_q <= rom_len_i[lane];
         end
@@ -93,10 +176,11 @@ module jv_huff_len
   end
 
   // checks
-  if (CODE_ENTRIES * CLEN_W > jv_ram_pkg::FLOP_BITS) begin : g_size_error
-    $error("jv_huff_len: a length array exceeds the flop limit");
+  if (2 ** WORD_AW < WORDS || 2 ** (WORD_AW - 1) >= WORDS) begin : g_size_error
+    $error("jv_huff_len: the word address does not match the word count");
   end
 
   `JV_ASSERT(wr_index_a, !wr_valid_i || wr_index_i < CODE_INDEX_W'(CODE_ENTRIES))
+  `JV_ASSERT_NEVER(write_current_a, wr_valid_i && cur_set_i == (wr_half_i ? SET_HALF1 : SET_HALF0))
 
 endmodule

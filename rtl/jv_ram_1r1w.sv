@@ -5,6 +5,8 @@ module jv_ram_1r1w
 #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
+    // macros at any size in the ASAP7 build
+    parameter  bit          MACRO  = 1'b0,
     localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -21,7 +23,7 @@ module jv_ram_1r1w
 `else
   localparam bit ASAP7 = 1'b0;
 `endif
-  localparam bit USE_MACRO = ASAP7 && DEPTH * WIDTH > FLOP_BITS;
+  localparam bit USE_MACRO = ASAP7 && (MACRO || DEPTH * WIDTH > FLOP_BITS);
 
   localparam int unsigned SHAPE = best_shape(1'b1, DEPTH, WIDTH);
   localparam int unsigned TILE_DEPTH = shape_of(1'b1, SHAPE).depth;

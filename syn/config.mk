@@ -3,7 +3,7 @@ export PLATFORM = asap7
 # the whole block, one of its units, or one part of the three units that are too large to
 # lay out whole, all from the same file list
 JV_UNITS = jv_regs jv_mbuf jv_md jv_xfm jv_intra jv_recw jv_sym jv_huff jv_pack
-# jv_regs_qt and jv_huff_len stay here for their synthesis figures, past 40,000 cells each
+# jv_regs_qt stays here for its synthesis figure, past 40,000 cells
 JV_PARTS = jv_regs_div jv_regs_qt jv_regs_qt_q jv_regs_qt_qcol jv_regs_qt_rcp \
   jv_xfm_row jv_xfm_col jv_xfm_quant \
   jv_huff_hist jv_huff_build jv_huff_tbl jv_huff_len jv_huff_dht jv_huff_rom

@@ -88,7 +88,7 @@ make lint elab test mutants
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps) on the RTL before the link-mode units were added, and have not been measured again. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out module by module, because the synthesized design has about 313,000 cells. The four smaller units are laid out whole. jv_regs, jv_xfm and jv_huff are past 40,000 cells and are laid out by their parts, each below 40,000 cells A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. The only setting that differs between modules is the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list (PNR_WAITING, jv_huff_len) until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
+make pnr lays the block out module by module, because the synthesized design has about 313,000 cells. The four smaller units are laid out whole. jv_regs, jv_xfm and jv_huff are past 40,000 cells and are laid out by their parts, each below 40,000 cells A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. The only setting that differs between modules is the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list (PNR_WAITING, empty at present) until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
 
 The figures below are slack on extracted parasitics at commit ee8f690 of main.
 
@@ -117,7 +117,7 @@ Parts of jv_regs, jv_xfm and jv_huff, with their cells after synthesis alone (ma
 | jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | yes, at 20 percent utilization (second attempt) |
 | jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
 | jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
-| jv_huff | jv_huff_len | jv_huff_len (length copies) | 46,755 | 1 | no, past 40,000 cells and without a size parameter (known issues) |
+| jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros, at the current RTL) | 2,185 | 1 | not yet |
 
 Logic that sits in a unit's top, or in the top of jv_regs_qt, and in no laid-out module (synthesis with the parts as black boxes, ee8f690):
 
@@ -140,8 +140,8 @@ The cell counts above are the logic cells of the routed layout, buffers included
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The link mode's per-MB guard is checked by simulation against the model only, and the proof of the region checks is not written because the region checks are not built.
 - make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
 - The layouts are of the JPEG-only RTL at commit ee8f690. Every unit that the link mode changed and the new jv_intra and jv_recw have not been laid out at the current RTL.
-- make pnr does not pass as a whole. These parts are not laid out yet: jv_regs_qt_q, jv_regs_qt_rcp, jv_regs_qt_qcol, jv_xfm_row, jv_xfm_col, jv_xfm_quant, jv_huff_build, jv_huff_hist and jv_huff_dht. Each is below 40,000 cells after synthesis alone. The summary fails on each of them as missing.
-- jv_huff_len (46,755 cells after synthesis) is not laid out. It has no size parameter. Both halves of the length table sit in flops, 412 x 5 bits each, 4,120 flops in all. The reason is read width: the four lanes read a half in every cycle, and no RAM wrapper has four read ports. The 412-to-1 read multiplexers of four lanes over two halves make up most of the cells. It is the candidate for the RAM wrappers, for example one read copy per lane. It waits for that restructure in PNR_WAITING.
+- make pnr does not pass as a whole. These parts are not laid out yet: jv_regs_qt_q, jv_regs_qt_rcp, jv_regs_qt_qcol, jv_xfm_row, jv_xfm_col, jv_xfm_quant, jv_huff_build, jv_huff_hist, jv_huff_dht and jv_huff_len. Each is below 40,000 cells after synthesis alone. The summary fails on each of them as missing.
+- jv_huff_len (2,185 cells after synthesis alone, 8 of them fakeregfile_64x64 macros) is not laid out yet, because its length table moved into macros after the last layouts. Each lane reads its own copy of each half, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
 - jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
