@@ -59,6 +59,7 @@ module jv_md_guard_fv
   logic         [           1:0][ CLEN_W-1:0]             zrl_len;
   logic         [MCU_BITS_W-1:0]                          fill_bits;
   logic         [  BUDGET_W-1:0]                          fb_current;
+  logic         [  BUDGET_W-1:0]                          fb_default;
   logic                                                   res_ready;
   logic                                                   commit_valid;
   jv_mcu_info_t                                           commit_info;
@@ -90,6 +91,7 @@ module jv_md_guard_fv
       .zrl_len_o         (zrl_len),
       .fill_bits_o       (fill_bits),
       .fb_current_o      (fb_current),
+      .fb_default_o      (fb_default),
       .res_valid_i       (res_valid_i),
       .res_ready_o       (res_ready),
       .res_job_i         (res_job_i),
@@ -762,6 +764,7 @@ module jv_md_guard_fv
   `JV_ASSERT(counter_lengths_a, !accepted_q || frame_begin_i || lengths_match)
   `JV_ASSERT(fill_bits_a, !accepted_q || frame_begin_i || fill_bits == fill_ref)
   `JV_ASSERT(fb_current_a, !accepted_q || frame_begin_i || fb_current == BUDGET_W'(bound[0]))
+  `JV_ASSERT(fb_default_a, !accepted_q || frame_begin_i || fb_default == BUDGET_W'(bound[1]))
 
   // one job in hand from result to commit
   `JV_ASSERT(busy_a, busy == job_open_q)

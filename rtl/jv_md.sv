@@ -15,6 +15,10 @@ module jv_md
     input  logic                                          job_valid_i,
     output logic                                          job_ready_o,
     input  jv_job_t                                       job_i,
+    input  logic                                          huff_dflt_i,
+    input  logic                                          pk_abort_i,
+    input  jv_rows_t                                      recw_lost_i,
+    input  jv_rows_t                                      pk_lost_i,
     output logic                                          slot_rd_en_o,
     output logic                                          slot_rd_slot_o,
     output logic           [     BEAT_W-1:0]              slot_rd_beat_o,
@@ -289,6 +293,7 @@ module jv_md
   logic [LEN_LANES-1:0][SYM_W-1:0] check_rd_symbol;
   logic guard_busy;
   logic [BUDGET_W-1:0] fb_current;
+  logic [BUDGET_W-1:0] fb_default;
   logic jpeg_slice_valid;
   logic [RESULT_W-1:0] jpeg_slice_bits;
   logic jpeg_fallback;
@@ -320,6 +325,7 @@ module jv_md
       .zrl_len_o         (zrl_len),
       .fill_bits_o       (fill_bits),
       .fb_current_o      (fb_current),
+      .fb_default_o      (fb_default),
       .res_valid_i       (result_valid),
       .res_ready_o       (result_ready),
       .res_job_i         (result_job),
@@ -348,6 +354,7 @@ module jv_md
   logic [7:0][RESID_W-1:0] link_in_row;
   jv_xfm_tag_t link_in_tag;
   logic [LEN_LANES-1:0] link_rd_valid;
+  logic [LEN_LANES-1:0] link_rd_dflt;
   jv_table_e [LEN_LANES-1:0] link_rd_table;
   logic [LEN_LANES-1:0][SYM_W-1:0] link_rd_symbol;
   logic link_wr_en;
@@ -373,6 +380,10 @@ module jv_md
       .job_valid_i       (job_valid_i && link && frame_ok),
       .job_ready_o       (link_ready),
       .job_i             (job_i),
+      .huff_dflt_i       (huff_dflt_i),
+      .pk_abort_i        (pk_abort_i),
+      .recw_lost_i       (recw_lost_i),
+      .pk_lost_i         (pk_lost_i),
       .slot_rd_en_o      (link_rd_en),
       .slot_rd_slot_o    (link_rd_slot),
       .slot_rd_beat_o    (link_rd_beat),
@@ -391,6 +402,7 @@ module jv_md
       .xfm_inv_y_i       (xfm_inv_y_i),
       .xfm_inv_tag_i     (xfm_inv_tag_i),
       .len_rd_valid_o    (link_rd_valid),
+      .len_rd_dflt_o     (link_rd_dflt),
       .len_rd_table_o    (link_rd_table),
       .len_rd_symbol_o   (link_rd_symbol),
       .len_rd_len_i      (len_rd_len_i),
@@ -399,6 +411,7 @@ module jv_md
       .zrl_len_i         (zrl_len),
       .qt_dc_i           (qt_dc_i),
       .fb_current_i      (fb_current),
+      .fb_default_i      (fb_default),
       .fill_bits_i       (fill_bits),
       .intra_mb_valid_o  (intra_mb_valid_o),
       .intra_mb_ready_i  (intra_mb_ready_i),
@@ -474,7 +487,7 @@ module jv_md
 
   // length lanes, the check owns them from frame start until its verdict
   assign len_rd_valid_o = lanes_active ? check_rd_valid : count_rd_valid | link_rd_valid;
-  assign len_rd_dflt_o = lanes_active ? check_rd_dflt : '0;
+  assign len_rd_dflt_o = lanes_active ? check_rd_dflt : link_rd_valid != '0 ? link_rd_dflt : '0;
   assign len_rd_table_o  = lanes_active ? check_rd_table : link_rd_valid != '0 ? link_rd_table
       : count_rd_table;
   assign len_rd_symbol_o = lanes_active ? check_rd_symbol : link_rd_valid != '0 ? link_rd_symbol
@@ -499,5 +512,6 @@ module jv_md
   `JV_ASSERT_NEVER(begin_busy_a, frame_begin_i && !md_idle_o)
   `JV_ASSERT_KNOWN(commit_valid_known_a, cs_commit_valid_o)
   `JV_ASSERT_KNOWN(job_ready_known_a, job_ready_o)
+  `JV_ASSERT_NEVER(jpeg_drop_a, job_valid_i && !link && job_i.kind == JOB_DROP)
 
 endmodule

@@ -4,74 +4,84 @@ module jv_md_decide
   import jv_pkg::*;
   import jv_sym_pkg::*;
 #(
-    localparam int unsigned MB_TYPES = 4
+    localparam int unsigned MB_TYPES = 4,
+    localparam int unsigned SETS = 2
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // the shared descriptor also carries fields for other units
-    input  jv_desc_t                                     desc_i,
+    input  jv_desc_t                                                  desc_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                         frame_begin_i,
-    input  logic                                         verdict_valid_i,
-    input  logic                                         verdict_reject_i,
-    output logic                                         side_ready_o,
-    output logic           [  LEN_LANES-1:0]             len_rd_valid_o,
-    output jv_table_e      [  LEN_LANES-1:0]             len_rd_table_o,
-    output logic           [  LEN_LANES-1:0][ SYM_W-1:0] len_rd_symbol_o,
-    input  logic           [  LEN_LANES-1:0][CLEN_W-1:0] len_rd_len_i,
-    input  logic           [   BUDGET_W-1:0]             fb_current_i,
-    input  logic           [ MCU_BITS_W-1:0]             fill_bits_i,
-    input  logic                                         cand_valid_i,
-    output logic                                         cand_ready_o,
-    input  jv_job_t                                      cand_job_i,
-    input  logic           [ MCU_BITS_W-1:0]             cand_inter_bits_i,
-    input  logic           [ MCU_BITS_W-1:0]             cand_intra_bits_i,
-    input  logic           [ MCU_BITS_W-1:0]             cand_fb_bits_i,
-    input  logic           [   MB_TYPES-1:0][ SSD_W-1:0] cand_ssd_i,
-    input  jv_intra_mode_e [LUMA_BLOCKS-1:0]             cand_modes_i,
-    input  logic           [  MB_BLOCKS-1:0][COEF_W-1:0] cand_fb_dc_i,
-    output logic                                         free_o,
-    input  logic                                         xfm_out_valid_i,
-    input  logic           [            7:0][COEF_W-1:0] xfm_out_col_i,
-    input  logic           [            2:0]             xfm_out_u_i,
+    input  logic                                                      frame_begin_i,
+    input  logic                                                      verdict_valid_i,
+    input  logic                                                      verdict_reject_i,
+    input  logic                                                      abort_i,
+    output logic                                                      side_ready_o,
+    output logic           [  LEN_LANES-1:0]                          len_rd_valid_o,
+    output logic           [  LEN_LANES-1:0]                          len_rd_dflt_o,
+    output jv_table_e      [  LEN_LANES-1:0]                          len_rd_table_o,
+    output logic           [  LEN_LANES-1:0][  SYM_W-1:0]             len_rd_symbol_o,
+    input  logic           [  LEN_LANES-1:0][ CLEN_W-1:0]             len_rd_len_i,
+    input  logic           [   BUDGET_W-1:0]                          fb_current_i,
+    input  logic           [   BUDGET_W-1:0]                          fb_default_i,
+    input  logic           [ MCU_BITS_W-1:0]                          fill_bits_i,
+    output logic           [            1:0][DC_SYMS-1:0][CLEN_W-1:0] dflt_dc_len_o,
+    output logic           [            1:0][ CLEN_W-1:0]             dflt_eob_len_o,
+    output logic           [            1:0][ CLEN_W-1:0]             dflt_zrl_len_o,
+    input  logic                                                      cand_valid_i,
+    output logic                                                      cand_ready_o,
+    input  jv_job_t                                                   cand_job_i,
+    input  logic                                                      cand_dflt_i,
+    input  logic                                                      cand_skip_ok_i,
+    input  logic                                                      cand_inter_ok_i,
+    input  logic           [ MCU_BITS_W-1:0]                          cand_inter_bits_i,
+    input  logic           [ MCU_BITS_W-1:0]                          cand_intra_bits_i,
+    input  logic           [ MCU_BITS_W-1:0]                          cand_fb_bits_i,
+    input  logic           [   MB_TYPES-1:0][  SSD_W-1:0]             cand_ssd_i,
+    input  jv_intra_mode_e [LUMA_BLOCKS-1:0]                          cand_modes_i,
+    input  logic           [  MB_BLOCKS-1:0][ COEF_W-1:0]             cand_fb_dc_i,
+    output logic                                                      free_o,
+    input  logic                                                      xfm_out_valid_i,
+    input  logic           [            7:0][ COEF_W-1:0]             xfm_out_col_i,
+    input  logic           [            2:0]                          xfm_out_u_i,
     // verilator lint_off UNUSEDSIGNAL
     // a column's block and candidate address the coefficient buffers
-    input  jv_xfm_tag_t                                  xfm_out_tag_i,
+    input  jv_xfm_tag_t                                               xfm_out_tag_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                         out_valid_o,
-    output logic           [PART_BEAT_W-1:0]             out_beat_o,
-    output jv_mb_type_e                                  out_type_o,
-    output logic                                         out_fill_o,
-    input  logic           [     REC_DW-1:0]             out_data_i,
-    output logic                                         cs_wr_en_o,
-    output logic                                         cs_wr_slot_o,
-    output logic           [      BLK_W-1:0]             cs_wr_block_o,
-    output logic           [            2:0]             cs_wr_u_o,
-    output logic           [            7:0][COEF_W-1:0] cs_wr_col_o,
-    input  logic           [            1:0]             cs_free_i,
-    input  logic                                         cs_slot_i,
-    output logic                                         cs_claim_o,
-    output logic                                         cs_commit_valid_o,
-    input  logic                                         cs_commit_ready_i,
-    output jv_mcu_info_t                                 cs_commit_o,
-    output logic                                         rs_wr_en_o,
-    output logic                                         rs_wr_slot_o,
-    output logic           [PART_BEAT_W-1:0]             rs_wr_beat_o,
-    output logic           [     REC_DW-1:0]             rs_wr_data_o,
-    input  logic           [            1:0]             rs_free_i,
-    output logic                                         rs_commit_valid_o,
-    input  logic                                         rs_commit_ready_i,
-    output jv_recon_info_t                               rs_commit_o,
-    output logic                                         cm_valid_o,
-    output logic           [PART_BEAT_W-1:0]             cm_beat_o,
-    output logic           [     REC_DW-1:0]             cm_data_o,
-    output logic                                         slice_bits_valid_o,
-    output logic           [   RESULT_W-1:0]             slice_bits_o,
-    output logic                                         ev_fallback_o,
-    output logic                                         ref_buf_o,
-    output logic                                         intra_req_o,
-    output logic                                         idle_o
+    output logic                                                      out_valid_o,
+    output logic           [PART_BEAT_W-1:0]                          out_beat_o,
+    output jv_mb_type_e                                               out_type_o,
+    output logic                                                      out_fill_o,
+    input  logic           [     REC_DW-1:0]                          out_data_i,
+    output logic                                                      cs_wr_en_o,
+    output logic                                                      cs_wr_slot_o,
+    output logic           [      BLK_W-1:0]                          cs_wr_block_o,
+    output logic           [            2:0]                          cs_wr_u_o,
+    output logic           [            7:0][ COEF_W-1:0]             cs_wr_col_o,
+    input  logic           [            1:0]                          cs_free_i,
+    input  logic                                                      cs_slot_i,
+    output logic                                                      cs_claim_o,
+    output logic                                                      cs_commit_valid_o,
+    input  logic                                                      cs_commit_ready_i,
+    output jv_mcu_info_t                                              cs_commit_o,
+    output logic                                                      rs_wr_en_o,
+    output logic                                                      rs_wr_slot_o,
+    output logic           [PART_BEAT_W-1:0]                          rs_wr_beat_o,
+    output logic           [     REC_DW-1:0]                          rs_wr_data_o,
+    input  logic           [            1:0]                          rs_free_i,
+    output logic                                                      rs_commit_valid_o,
+    input  logic                                                      rs_commit_ready_i,
+    output jv_recon_info_t                                            rs_commit_o,
+    output logic                                                      cm_valid_o,
+    output logic           [PART_BEAT_W-1:0]                          cm_beat_o,
+    output logic           [     REC_DW-1:0]                          cm_data_o,
+    output logic                                                      slice_bits_valid_o,
+    output logic           [   RESULT_W-1:0]                          slice_bits_o,
+    output logic                                                      ev_fallback_o,
+    output logic                                                      ref_buf_o,
+    output logic                                                      intra_req_o,
+    output logic                                                      idle_o
 );
 
   // vector categories reach 11 for a vector beyond the ranges, whose inter candidate is not taken
@@ -106,10 +116,12 @@ module jv_md_decide
     D_COMMIT
   } decide_state_e;
 
-  // frame state and side lengths
+  // frame state and side lengths of both sets
   logic abort_commit;
   logic side_ready;
+  logic [SETS-1:0][SIDE_USED-1:0][CLEN_W-1:0] side_len_sets;
   logic [SIDE_USED-1:0][CLEN_W-1:0] side_len_q;
+  logic [MCU_BITS_W-1:0] dflt_fill_bits;
   logic intra_frame_q;
   logic frame_buf_q;
   logic side_busy;
@@ -121,13 +133,18 @@ module jv_md_decide
       .frame_begin_i   (frame_begin_i),
       .verdict_valid_i (verdict_valid_i),
       .verdict_reject_i(verdict_reject_i),
-      .abort_i         (abort_commit),
+      .abort_i         (abort_commit || abort_i),
       .len_rd_valid_o  (len_rd_valid_o),
+      .len_rd_dflt_o   (len_rd_dflt_o),
       .len_rd_table_o  (len_rd_table_o),
       .len_rd_symbol_o (len_rd_symbol_o),
       .len_rd_len_i    (len_rd_len_i),
       .side_ready_o    (side_ready),
-      .side_len_o      (side_len_q),
+      .side_len_o      (side_len_sets),
+      .dflt_dc_len_o   (dflt_dc_len_o),
+      .dflt_eob_len_o  (dflt_eob_len_o),
+      .dflt_zrl_len_o  (dflt_zrl_len_o),
+      .dflt_fill_bits_o(dflt_fill_bits),
       .intra_frame_o   (intra_frame_q),
       .frame_buf_o     (frame_buf_q),
       .ref_buf_o       (ref_buf_o),
@@ -150,6 +167,9 @@ module jv_md_decide
   jv_job_t job_q;
   // verilator lint_on UNUSEDSIGNAL
   logic fill_q;
+  logic dflt_q;
+  logic skip_ok_q;
+  logic inter_ok_q;
   logic [MCU_BITS_W-1:0] inter_blocks_q;
   logic [MCU_BITS_W-1:0] intra_blocks_q;
   logic [MCU_BITS_W-1:0] fb_blocks_q;
@@ -165,9 +185,13 @@ module jv_md_decide
     if (accept) begin
       job_q <= cand_job_i;
       fill_q <= cand_job_i.kind == JOB_FILL;
+      dflt_q <= cand_dflt_i;
+      skip_ok_q <= cand_skip_ok_i;
+      inter_ok_q <= cand_inter_ok_i;
       inter_blocks_q <= cand_inter_bits_i;
       intra_blocks_q <= cand_intra_bits_i;
-      fb_blocks_q <= cand_job_i.kind == JOB_FILL ? fill_bits_i : cand_fb_bits_i;
+      fb_blocks_q <= cand_job_i.kind != JOB_FILL ? cand_fb_bits_i : cand_dflt_i ? dflt_fill_bits
+          : fill_bits_i;
       ssd_q <= cand_ssd_i;
       modes_q <= cand_modes_i;
       fb_dc_q <= cand_job_i.kind == JOB_FILL ? '0 : cand_fb_dc_i;
@@ -184,7 +208,9 @@ module jv_md_decide
   logic [ WIDE_W-1:0] base_q;
   logic [ WIDE_W-1:0] fb;
 
-  assign fb = WIDE_W'(fb_current_i);
+  // the slice's set chooses its bound and its side code lengths
+  assign fb = WIDE_W'(dflt_q ? fb_default_i : fb_current_i);
+  assign side_len_q = side_len_sets[dflt_q];
 
   always_ff @(posedge clk_i) begin
     if (state_q == D_SLICE_ROWS) begin
@@ -306,8 +332,9 @@ module jv_md_decide
   logic [J_W-1:0] pair_high_cost_q;
   jv_mb_type_e choice;
 
-  assign eligible[MB_SKIP] = !fill_q && !intra_frame_q && !forced_q && allowed_q[MB_SKIP];
-  assign eligible[MB_INTER] = !fill_q && !intra_frame_q && in_range_q && !forced_q &&
+  assign eligible[MB_SKIP] = !fill_q && !intra_frame_q && skip_ok_q && !forced_q &&
+      allowed_q[MB_SKIP];
+  assign eligible[MB_INTER] = !fill_q && !intra_frame_q && inter_ok_q && in_range_q && !forced_q &&
       allowed_q[MB_INTER];
   assign eligible[MB_INTRA] = !fill_q && !forced_q && allowed_q[MB_INTRA];
 
@@ -505,7 +532,7 @@ module jv_md_decide
         kind: MCU_CODED,
         slot: cs_slot_q,
         mcu_y: job_q.mcu_y,
-        dflt_set: 1'b0,
+        dflt_set: dflt_q,
         first_in_slice: job_q.first_in_slice,
         first_in_row: job_q.mcu_x == '0,
         last_in_row: job_q.last_in_row,
@@ -635,6 +662,10 @@ module jv_md_decide
   `JV_ASSERT_NEVER(budget_a,
                    state_q == D_UPDATE && !fill_q && !forced_q && need_q[type_q] > budget_q)
   `JV_ASSERT_NEVER(range_a, state_q == D_UPDATE && type_q == MB_INTER && !in_range_q)
+  `JV_ASSERT_NEVER(
+      region_a,
+      state_q == D_UPDATE && ((type_q == MB_SKIP && !skip_ok_q) || (type_q == MB_INTER && !inter_ok_q)))
+  `JV_ASSERT_NEVER(drop_job_a, accept && cand_job_i.kind == JOB_DROP)
   `JV_ASSERT_NEVER(write_busy_a, cs_wr_en_o && !cs_free_i[cs_wr_slot_o])
   `JV_ASSERT_NEVER(
       coef_overwrite_a,

@@ -28,6 +28,7 @@ module jv_md_guard
     output logic         [           1:0][ CLEN_W-1:0]             zrl_len_o,
     output logic         [MCU_BITS_W-1:0]                          fill_bits_o,
     output logic         [  BUDGET_W-1:0]                          fb_current_o,
+    output logic         [  BUDGET_W-1:0]                          fb_default_o,
     input  logic                                                   res_valid_i,
     output logic                                                   res_ready_o,
     input  jv_job_t                                                res_job_i,
@@ -293,6 +294,7 @@ module jv_md_guard
 
   assign fill_bits_o  = fill_bits_q;
   assign fb_current_o = BUDGET_W'(fb_q[0]);
+  assign fb_default_o = BUDGET_W'(fb_q[1]);
 
   // budget check of the largest slice
   logic [FB_W-1:0] fb_max_q;

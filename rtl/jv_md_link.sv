@@ -15,6 +15,10 @@ module jv_md_link
     input  logic                                                      job_valid_i,
     output logic                                                      job_ready_o,
     input  jv_job_t                                                   job_i,
+    input  logic                                                      huff_dflt_i,
+    input  logic                                                      pk_abort_i,
+    input  jv_rows_t                                                  recw_lost_i,
+    input  jv_rows_t                                                  pk_lost_i,
     output logic                                                      slot_rd_en_o,
     output logic                                                      slot_rd_slot_o,
     output logic           [     BEAT_W-1:0]                          slot_rd_beat_o,
@@ -33,6 +37,7 @@ module jv_md_link
     input  logic           [            2:0]                          xfm_inv_y_i,
     input  jv_xfm_tag_t                                               xfm_inv_tag_i,
     output logic           [  LEN_LANES-1:0]                          len_rd_valid_o,
+    output logic           [  LEN_LANES-1:0]                          len_rd_dflt_o,
     output jv_table_e      [  LEN_LANES-1:0]                          len_rd_table_o,
     output logic           [  LEN_LANES-1:0][  SYM_W-1:0]             len_rd_symbol_o,
     input  logic           [  LEN_LANES-1:0][ CLEN_W-1:0]             len_rd_len_i,
@@ -41,6 +46,7 @@ module jv_md_link
     input  logic           [            1:0][ CLEN_W-1:0]             zrl_len_i,
     input  logic           [            1:0][    Q_W-1:0]             qt_dc_i,
     input  logic           [   BUDGET_W-1:0]                          fb_current_i,
+    input  logic           [   BUDGET_W-1:0]                          fb_default_i,
     input  logic           [ MCU_BITS_W-1:0]                          fill_bits_i,
     output logic                                                      intra_mb_valid_o,
     input  logic                                                      intra_mb_ready_i,
@@ -126,7 +132,6 @@ module jv_md_link
   logic mcu_q;
   logic started_q;
   logic ready_q;
-  logic [MCU_W-1:0] slice_y_q;
   logic take;
   logic hand;
   logic decide_ready;
@@ -134,24 +139,25 @@ module jv_md_link
   logic side_ready;
   logic frame_link;
   logic decide_idle;
+  logic mb_ready;
+  logic drop_ready;
+  logic drop_busy;
 
+  // a dropped position bypasses the candidate phase and the decision
   assign frame_link = desc_i.mode == MODE_LINK;
-  assign job_ready_o = !busy_q && decide_free && side_ready;
-  assign take = job_valid_i && job_ready_o;
+  assign mb_ready = !busy_q && decide_free && side_ready && !drop_busy;
+  assign job_ready_o = job_i.kind == JOB_DROP ? drop_ready : mb_ready;
+  assign take = job_valid_i && job_i.kind != JOB_DROP && mb_ready;
   assign hand = busy_q && ready_q && decide_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-      mcu_q <= 1'b0;
-      slice_y_q <= '0;
+      mcu_q  <= 1'b0;
     end else begin
       if (take) begin
         busy_q <= 1'b1;
         mcu_q  <= job_i.kind == JOB_MCU;
-        if (job_i.kind != JOB_ABORT && job_i.first_in_slice) begin
-          slice_y_q <= job_i.mcu_y;
-        end
       end else if (hand) begin
         busy_q <= 1'b0;
       end
@@ -164,6 +170,59 @@ module jv_md_link
     end
   end
 
+  // slice state, dropped positions and region checks
+  logic slice_dflt;
+  logic [MCU_W-1:0] slice_row;
+  logic check_done;
+  logic skip_ok;
+  logic inter_ok;
+  logic drop_commit_valid;
+  jv_mcu_info_t drop_commit;
+  logic drop_slice_end;
+  logic drop_slice_coded;
+  logic drop_idle;
+
+  jv_md_slice u_slice (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .desc_i          (desc_i),
+      .frame_begin_i   (frame_begin_i),
+      .verdict_valid_i (verdict_valid_i),
+      .verdict_reject_i(verdict_reject_i),
+      .job_valid_i     (job_valid_i),
+      .job_i           (job_i),
+      .mb_take_i       (take),
+      .path_idle_i     (!busy_q && decide_idle && side_ready),
+      .drop_ready_o    (drop_ready),
+      .drop_busy_o     (drop_busy),
+      .huff_dflt_i     (huff_dflt_i),
+      .slice_dflt_o    (slice_dflt),
+      .slice_row_o     (slice_row),
+      .check_done_o    (check_done),
+      .skip_ok_o       (skip_ok),
+      .inter_ok_o      (inter_ok),
+      .recw_lost_i     (recw_lost_i),
+      .pk_lost_i       (pk_lost_i),
+      .commit_valid_o  (drop_commit_valid),
+      .commit_ready_i  (cs_commit_ready_i),
+      .commit_o        (drop_commit),
+      .slice_end_o     (drop_slice_end),
+      .slice_coded_o   (drop_slice_coded),
+      .idle_o          (drop_idle)
+  );
+
+  // code lengths of the slice's table set
+  logic [1:0][DC_SYMS-1:0][CLEN_W-1:0] dflt_dc_len;
+  logic [1:0][CLEN_W-1:0] dflt_eob_len;
+  logic [1:0][CLEN_W-1:0] dflt_zrl_len;
+  logic [1:0][DC_SYMS-1:0][CLEN_W-1:0] dc_len;
+  logic [1:0][CLEN_W-1:0] eob_len;
+  logic [1:0][CLEN_W-1:0] zrl_len;
+
+  assign dc_len  = slice_dflt ? dflt_dc_len : dc_len_i;
+  assign eob_len = slice_dflt ? dflt_eob_len : eob_len_i;
+  assign zrl_len = slice_dflt ? dflt_zrl_len : zrl_len_i;
+
   // intra start, fill mbs included
   logic mb_start;
   logic intra_needed;
@@ -173,7 +232,7 @@ module jv_md_link
   assign mb_start = intra_mb_valid_o && intra_mb_ready_i;
   assign intra_mb_x_o = job_q.mcu_x;
   assign intra_mb_y_o = job_q.mcu_y;
-  assign intra_mb_top_o = job_q.mcu_y != slice_y_q;
+  assign intra_mb_top_o = job_q.mcu_y != slice_row;
   assign intra_mb_left_o = job_q.mcu_x != '0;
   assign intra_mb_run_o = mcu_q;
 
@@ -381,9 +440,9 @@ module jv_md_link
       .len_rd_table_o (count_rd_table),
       .len_rd_symbol_o(count_rd_symbol),
       .len_rd_len_i   (len_rd_len_i),
-      .dc_len_i       (dc_len_i),
-      .eob_len_i      (eob_len_i),
-      .zrl_len_i      (zrl_len_i),
+      .dc_len_i       (dc_len),
+      .eob_len_i      (eob_len),
+      .zrl_len_i      (zrl_len),
       .block_done_o   (credit_done),
       .res_valid_o    (bits_valid),
       .res_cand_o     (bits_cand),
@@ -398,8 +457,8 @@ module jv_md_link
 
   assign dc_size = value_size(DIFF_W'($signed(xfm_out_col_i[0])));
   assign dc_chroma = xfm_out_tag_i.chroma;
-  assign dc_block_bits = MCU_BITS_W'(dc_len_i[dc_chroma][dc_size]) + MCU_BITS_W'(dc_size) +
-      MCU_BITS_W'(eob_len_i[dc_chroma]);
+  assign dc_block_bits = MCU_BITS_W'(dc_len[dc_chroma][dc_size]) + MCU_BITS_W'(dc_size) +
+      MCU_BITS_W'(eob_len[dc_chroma]);
 
   // candidate buffers and distortions
   logic inter_row;
@@ -521,14 +580,20 @@ module jv_md_link
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= busy_q && !hand && (job_q.kind == JOB_ABORT || (started_q && complete));
+      ready_q <= busy_q && !hand && (job_q.kind == JOB_ABORT || (started_q && complete &&
+          check_done));
     end
   end
 
   // cost, guard, decision and write-out
   logic [LEN_LANES-1:0] side_rd_valid;
+  logic [LEN_LANES-1:0] side_rd_dflt;
   jv_table_e [LEN_LANES-1:0] side_rd_table;
   logic [LEN_LANES-1:0][SYM_W-1:0] side_rd_symbol;
+  logic decide_commit_valid;
+  jv_mcu_info_t decide_commit;
+  logic decide_slice_valid;
+  logic [RESULT_W-1:0] decide_slice_bits;
 
   jv_md_decide u_decide (
       .clk_i             (clk_i),
@@ -537,16 +602,25 @@ module jv_md_link
       .frame_begin_i     (frame_begin_i),
       .verdict_valid_i   (verdict_valid_i),
       .verdict_reject_i  (verdict_reject_i),
+      .abort_i           (pk_abort_i),
       .side_ready_o      (side_ready),
       .len_rd_valid_o    (side_rd_valid),
+      .len_rd_dflt_o     (side_rd_dflt),
       .len_rd_table_o    (side_rd_table),
       .len_rd_symbol_o   (side_rd_symbol),
       .len_rd_len_i      (len_rd_len_i),
       .fb_current_i      (fb_current_i),
+      .fb_default_i      (fb_default_i),
       .fill_bits_i       (fill_bits_i),
+      .dflt_dc_len_o     (dflt_dc_len),
+      .dflt_eob_len_o    (dflt_eob_len),
+      .dflt_zrl_len_o    (dflt_zrl_len),
       .cand_valid_i      (busy_q && ready_q),
       .cand_ready_o      (decide_ready),
       .cand_job_i        (job_q),
+      .cand_dflt_i       (slice_dflt),
+      .cand_skip_ok_i    (skip_ok),
+      .cand_inter_ok_i   (inter_ok),
       .cand_inter_bits_i (inter_bits_q),
       .cand_intra_bits_i (intra_bits_q),
       .cand_fb_bits_i    (fallback_bits_q),
@@ -571,9 +645,9 @@ module jv_md_link
       .cs_free_i         (cs_free_i),
       .cs_slot_i         (cs_slot_i),
       .cs_claim_o        (cs_claim_o),
-      .cs_commit_valid_o (cs_commit_valid_o),
+      .cs_commit_valid_o (decide_commit_valid),
       .cs_commit_ready_i (cs_commit_ready_i),
-      .cs_commit_o       (cs_commit_o),
+      .cs_commit_o       (decide_commit),
       .rs_wr_en_o        (rs_wr_en_o),
       .rs_wr_slot_o      (rs_wr_slot_o),
       .rs_wr_beat_o      (rs_wr_beat_o),
@@ -585,20 +659,29 @@ module jv_md_link
       .cm_valid_o        (intra_cm_valid_o),
       .cm_beat_o         (intra_cm_beat_o),
       .cm_data_o         (intra_cm_data_o),
-      .slice_bits_valid_o(slice_bits_valid_o),
-      .slice_bits_o      (slice_bits_o),
+      .slice_bits_valid_o(decide_slice_valid),
+      .slice_bits_o      (decide_slice_bits),
       .ev_fallback_o     (ev_fallback_o),
       .ref_buf_o         (ref_buf_o),
       .intra_req_o       (intra_req_o),
       .idle_o            (decide_idle)
   );
 
+  // commits of decided and of dropped mbs never wait at once
+  assign cs_commit_valid_o = decide_commit_valid || drop_commit_valid;
+  assign cs_commit_o = drop_commit_valid ? drop_commit : decide_commit;
+
+  // a slice that ended early reports the bits of its coded mbs
+  assign slice_bits_valid_o = decide_slice_valid || drop_slice_end;
+  assign slice_bits_o = drop_slice_end && !drop_slice_coded ? '0 : decide_slice_bits;
+
   // the side read at frame start and the bit counter never meet on the lanes
   assign len_rd_valid_o = side_rd_valid | count_rd_valid;
+  assign len_rd_dflt_o = side_rd_valid != '0 ? side_rd_dflt : {LEN_LANES{slice_dflt}};
   assign len_rd_table_o = side_rd_valid != '0 ? side_rd_table : count_rd_table;
   assign len_rd_symbol_o = side_rd_valid != '0 ? side_rd_symbol : count_rd_symbol;
 
-  assign idle_o = !busy_q && decide_idle && !bits_busy;
+  assign idle_o = !busy_q && decide_idle && !bits_busy && drop_idle;
 
   // checks
   `JV_ASSERT_HS(job_hs_a, job_valid_i, job_ready_o, job_i)
@@ -613,6 +696,8 @@ module jv_md_link
       block_overrun_a,
       inter_blocks_q > COUNT_W'(MB_BLOCKS) || intra_blocks_q > COUNT_W'(MB_BLOCKS) || inter_rows_q > ROWS_W'(ROWS_MB))
   `JV_ASSERT_NEVER(begin_busy_a, frame_begin_i && busy_q)
+  `JV_ASSERT_NEVER(commit_overlap_a, decide_commit_valid && drop_commit_valid)
+  `JV_ASSERT_NEVER(slice_end_overlap_a, decide_slice_valid && drop_slice_end)
 
   // the next mb starts while the chosen reconstruction is still read out, and must not reach it
   `JV_ASSERT_NEVER(

@@ -30,6 +30,7 @@ package jv_pkg;
   localparam int unsigned MAX_HEIGHT = 2176;
   localparam int unsigned DIM_W = 13;
   localparam int unsigned MCU_W = 10;
+  localparam int unsigned MAX_MB_ROWS = MAX_HEIGHT / 16;
   localparam int unsigned SLICE_W = 9;
   localparam int unsigned MCU_IDX_W = 18;
   localparam int unsigned FRAME_NUM_W = 16;

@@ -47,8 +47,9 @@ module jv_recw
     // verilator lint_on UNUSEDSIGNAL
     input  logic [ AXI_RESP_W-1:0] axi_bresp_i,
 
-    output logic idle_o,
-    output logic ev_axi_err_o
+    output logic     idle_o,
+    output logic     ev_axi_err_o,
+    output jv_rows_t lost_o
 );
 
   localparam int unsigned SLOTS = 2;
@@ -72,6 +73,7 @@ module jv_recw
 
   // tile addresses in units of their own size
   typedef struct packed {
+    logic [MCU_W-1:0]         mb_y;
     logic [LUMA_UNIT_W-1:0]   luma;
     logic [CHROMA_UNIT_W-1:0] chroma;
   } tile_t;
@@ -194,6 +196,7 @@ module jv_recw
   logic [CHROMA_UNIT_W-1:0] calc_acc_q;
   logic [LUMA_UNIT_W-1:0] calc_base_q;
   logic [CHROMA_UNIT_W-1:0] calc_chroma_q;
+  logic [MCU_W-1:0] calc_y_q;
   logic [LUMA_UNIT_W-1:0] job_base;
   logic calc_done;
   tile_t tile_in;
@@ -222,6 +225,7 @@ module jv_recw
       calc_acc_q <= CHROMA_UNIT_W'(job.mb_x);
       calc_base_q <= job_base;
       calc_chroma_q <= {job_base, 1'b0} + CHROMA_UNIT_W'(desc_i.ref_chroma);
+      calc_y_q <= job.mb_y;
     end else if (calc_run_q && !calc_done) begin
       calc_step_q <= calc_step_q << 1;
       if (calc_rows_q[0]) begin
@@ -230,6 +234,7 @@ module jv_recw
     end
   end
 
+  assign tile_in.mb_y   = calc_y_q;
   assign tile_in.luma   = calc_base_q + calc_acc_q[LUMA_UNIT_W-1:0];
   assign tile_in.chroma = calc_chroma_q + calc_acc_q;
 
@@ -395,6 +400,42 @@ module jv_recw
   assign ev_axi_err_o = b_fire && axi_bresp_i != AXI_RESP_OKAY;
   assign idle_o = busy_q == '0 && outstanding_q == '0;
 
+  // tile row of each presented burst, answered in order
+  logic row_ready;
+  logic row_valid;
+  logic [MCU_W-1:0] row;
+  logic [OUT_W-1:0] row_count;
+  jv_rows_t lost_q;
+
+  jv_fifo #(
+      .WIDTH(MCU_W),
+      .DEPTH(MAX_OUTSTANDING)
+  ) u_rows (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_load),
+      .in_ready_o (row_ready),
+      .in_data_i  (tile.mb_y),
+      .out_valid_o(row_valid),
+      .out_ready_i(b_counted),
+      .out_data_o (row),
+      .count_o    (row_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      lost_q.valid <= b_counted && axi_bresp_i != AXI_RESP_OKAY;
+      if (b_counted) begin
+        lost_q.first <= row;
+        lost_q.last  <= row;
+      end
+    end
+  end
+
+  assign lost_o = lost_q;
+
   // checks
   `JV_ASSERT_HS(commit_hs_a, rs_commit_valid_i, rs_commit_ready_o, rs_commit_i)
   `JV_ASSERT_NEVER(commit_order_a, rs_commit_valid_i && rs_commit_i.slot != commit_slot_q)
@@ -408,6 +449,9 @@ module jv_recw
              3'(job_count) + 3'(tile_count) + 3'(calc_run_q) <= 3'(busy_q[0]) + 3'(busy_q[1]))
   `JV_ASSERT(outstanding_bound_a, outstanding_q <= OUT_W'(MAX_OUTSTANDING))
   `JV_ASSERT(credit_bound_a, credit_q <= outstanding_q)
+  `JV_ASSERT(row_count_a, row_count == outstanding_q)
+  `JV_ASSERT_NEVER(row_full_a, aw_load && !row_ready)
+  `JV_ASSERT_NEVER(row_empty_a, b_counted && !row_valid)
   `JV_ASSERT_NEVER(fetch_free_a, fetch && !busy_q[fetch_slot_q])
   `JV_ASSERT_HS(aw_hs_a, axi_awvalid_o, axi_awready_i, {axi_awaddr_o, axi_awlen_o})
   `JV_ASSERT_HS(w_hs_a, axi_wvalid_o, axi_wready_i, {axi_wdata_o, axi_wlast_o})

@@ -375,7 +375,8 @@ class Environment:
         taken = offer and bool(int(dut.res_ready.value))
         commit_kind = None
         if commit_ready and int(dut.commit_valid.value):
-            commit_kind = (int(dut.commit_info.value) >> 35) & 3
+            # kind is the leading field of jv_mcu_info_t, three bits wide
+            commit_kind = int(dut.commit_info.value) >> (len(dut.commit_info) - 3)
         self.edge = (taken, commit_kind, report)
 
 

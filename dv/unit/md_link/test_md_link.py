@@ -10,7 +10,7 @@ from pathlib import Path
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from jv_tb import record_metric, start_clock_and_reset, start_watchdog
 
@@ -31,18 +31,21 @@ DESC_FIELDS = (("mode", 1), ("chroma", 2), ("adapt_en", 1), ("qbank", 1), ("widt
 JOB_FIELDS = (("kind", 2), ("slot", 1), ("mcu_x", 10), ("mcu_y", 10), ("first_in_slice", 1),
               ("last_in_row", 1), ("last_in_slice", 1), ("last_in_frame", 1), ("mv_x", 16),
               ("mv_y", 16))
-INFO_FIELDS = (("kind", 2), ("slot", 1), ("first_in_row", 1), ("last_in_row", 1),
-               ("last_in_slice", 1), ("last_in_frame", 1), ("mb_type", 2), ("mvd_x", 10),
-               ("mvd_y", 10), ("modes", 8))
+INFO_FIELDS = (("kind", 3), ("slot", 1), ("mcu_y", 10), ("dflt_set", 1), ("first_in_slice", 1),
+               ("first_in_row", 1), ("last_in_row", 1), ("last_in_slice", 1), ("last_in_frame", 1),
+               ("mb_type", 2), ("mvd_x", 10), ("mvd_y", 10), ("modes", 8))
 RECON_FIELDS = (("slot", 1), ("buffer", 1), ("mb_x", 10), ("mb_y", 10), ("last_in_frame", 1))
 
 JOB_MCU = 0
 JOB_FILL = 1
 JOB_ABORT = 2
+JOB_DROP = 3
 QUIET_IN_RESET = ("job_ready_o", "slot_rd_en_o", "slot_free_o", "len_rd_valid_o", "cs_wr_en_o",
                   "cs_commit_valid_o", "rs_wr_en_o", "rs_commit_valid_o", "verdict_valid_o",
                   "slice_bits_valid_o", "ev_fallback_o", "rcp_rd_en_o", "qcol_rd_en_o")
-MCU_CODED, MCU_FALLBACK, MCU_FILL, MCU_ABORT = range(4)
+MCU_CODED, MCU_FALLBACK, MCU_FILL, MCU_ABORT, MCU_DROP = range(5)
+# mark inputs of jv_md, in the order of the reference map's mark sources
+MARK_PORTS = ("recw_lost_i", "pk_lost_i")
 TABLES = (huffman.TABLE_DC_LUMA, huffman.TABLE_AC_LUMA, huffman.TABLE_DC_CHROMA,
           huffman.TABLE_AC_CHROMA, huffman.TABLE_SIDE)
 RCP_W = 21
@@ -103,6 +106,17 @@ def content(rng, height, width):
             for name, plane in zip(link.PLANE_NAMES, planes)}
 
 
+def rows_word(first, last):
+    """A jv_rows_t mark of MB rows first to last."""
+    return (1 << 20) | (first << 10) | last
+
+
+def slice_ends(desc, columns, rows):
+    """Position after the last MB of each slice."""
+    size = desc["rows_per_slice"] * columns
+    return [min(start + size, columns * rows) for start in range(0, columns * rows, size)]
+
+
 def recon_beats(recon, mb_x, mb_y):
     beats = []
     for part in link.mb_parts(recon, mb_x, mb_y):
@@ -137,6 +151,7 @@ class Bench:
         self.verdicts = []
         self.cycle = 0
         self.commit_cycles = []
+        self.checks = []
         self.stall = 0.0
 
     async def job(self, word):
@@ -145,6 +160,8 @@ class Bench:
         dut.job_valid_i.value = 1
         ready = False
         while not ready:
+            # ready depends on the job's kind, so it is read once the new job has settled
+            await ReadOnly()
             ready = bool(int(dut.job_ready_o.value))
             await FallingEdge(dut.clk_i)
         dut.job_valid_i.value = 0
@@ -231,7 +248,12 @@ class Bench:
             # ready as driven now is the value that the next edge samples
             cs_ready = int(self.rng.random() >= self.stall)
             dut.cs_commit_ready_i.value = cs_ready
-            if int(dut.cs_commit_valid_o.value) and cs_ready:
+            if int(dut.cs_commit_valid_o.value) and cs_ready and (
+                    unpack(INFO_FIELDS, int(dut.cs_commit_o.value))["kind"] == MCU_DROP):
+                # a dropped MB has no coefficient slot
+                self.commits.append(unpack(INFO_FIELDS, int(dut.cs_commit_o.value)))
+                self.commit_cycles.append(self.cycle)
+            elif int(dut.cs_commit_valid_o.value) and cs_ready:
                 info = unpack(INFO_FIELDS, int(dut.cs_commit_o.value))
                 slot = info["slot"]
                 blocks = []
@@ -271,6 +293,11 @@ class Bench:
             self.rs_busy = [max(0, count - 1) for count in self.rs_busy]
             dut.rs_free_i.value = sum(1 << s for s in range(2) if self.rs_busy[s] == 0)
 
+            # region checks as the reference map answers them
+            refmap = dut.u_md.u_link.u_slice.u_refmap
+            if int(refmap.chk_valid_o.value):
+                self.checks.append((int(refmap.chk_skip_ok_o.value), int(refmap.chk_inter_ok_o.value)))
+
             # results
             if int(dut.slice_bits_valid_o.value):
                 self.slice_bits.append(int(dut.slice_bits_o.value))
@@ -281,14 +308,22 @@ class Bench:
             if int(dut.verdict_valid_o.value):
                 self.verdicts.append(int(dut.verdict_reject_o.value))
 
-    async def frame(self, desc, frame_num, frame_records, fills=(), abort_after=None):
-        """Start a frame, pass its check and issue one job per record, a fill job at fills.
+    async def frame(self, desc, frame_num, frame_records, drops=(), abort_after=None, default_from=None,
+                    pulses=()):
+        """Start a frame, pass its check and issue one job per position.
 
-        With abort_after, a JOB_ABORT follows that many jobs, as jv_mbuf issues it after a
-        parity error.
+        A position in drops ends its slice there, as a short record does: it and the rest of its
+        slice are issued as JOB_DROP. Slices from default_from on start with huff_dflt_i high.
+        pulses holds (job index, port, value), driven for one cycle after that job is taken. With
+        abort_after, a JOB_ABORT follows that many jobs, as jv_mbuf issues it after a parity
+        error in the frame header.
         """
         dut = self.dut
         columns, rows = (desc["width"] + 15) // 16, (desc["height"] + 15) // 16
+        ends = slice_ends(desc, columns, rows)
+        dropped = set()
+        for position in drops:
+            dropped.update(range(position, next(end for end in ends if end > position)))
         await FallingEdge(dut.clk_i)
         dut.desc_i.value = desc_word(desc, frame_num)
         dut.frame_begin_i.value = 1
@@ -305,25 +340,36 @@ class Bench:
                 await self.job(pack(JOB_FIELDS, {"kind": JOB_ABORT}))
                 break
             mb_y, mb_x = divmod(index, columns)
-            fill = index in fills
-            if not fill:
+            drop = index in dropped
+            if not drop:
                 while self.slots[next_slot] is not None:
                     await FallingEdge(dut.clk_i)
                 self.slots[next_slot] = record.beats
-            mv_x, mv_y = records.parse_vector(record.beats[0])
+            mv_x, mv_y = (0, 0) if drop else records.parse_vector(record.beats[0])
+            slice_index = mb_y // desc["rows_per_slice"]
             slice_row = mb_y % desc["rows_per_slice"]
             last_row = slice_row == desc["rows_per_slice"] - 1 or mb_y == rows - 1
+            first = mb_x == 0 and slice_row == 0
+            if first:
+                dut.huff_dflt_i.value = int(default_from is not None and slice_index >= default_from)
+            elif self.rng.random() < 0.3:
+                # only the value at a slice's first job counts
+                dut.huff_dflt_i.value = self.rng.getrandbits(1)
             job = pack(JOB_FIELDS, {
-                "kind": JOB_FILL if fill else JOB_MCU, "slot": next_slot, "mcu_x": mb_x, "mcu_y": mb_y,
-                "first_in_slice": mb_x == 0 and slice_row == 0, "last_in_row": mb_x == columns - 1,
-                "last_in_slice": mb_x == columns - 1 and last_row,
-                "last_in_frame": mb_x == columns - 1 and mb_y == rows - 1,
-                "mv_x": mv_x, "mv_y": mv_y})
+                "kind": JOB_DROP if drop else JOB_MCU, "slot": 0 if drop else next_slot,
+                "mcu_x": mb_x, "mcu_y": mb_y, "first_in_slice": first,
+                "last_in_row": mb_x == columns - 1, "last_in_slice": mb_x == columns - 1 and last_row,
+                "last_in_frame": mb_x == columns - 1 and mb_y == rows - 1, "mv_x": mv_x, "mv_y": mv_y})
             await self.job(job)
-            if not fill:
+            if not drop:
                 next_slot ^= 1
+            for pulse_index, port, value in pulses:
+                if pulse_index == index:
+                    getattr(dut, port).value = value
+                    await FallingEdge(dut.clk_i)
+                    getattr(dut, port).value = 0
         while not int(dut.md_idle_o.value) or len(self.recons) < sum(
-                info["kind"] != MCU_ABORT for info in self.commits):
+                info["kind"] not in (MCU_ABORT, MCU_DROP) for info in self.commits):
             await FallingEdge(dut.clk_i)
         # SLICE_BITS follows the last commit by a cycle
         for _ in range(4):
@@ -331,24 +377,41 @@ class Bench:
         return True
 
 
-def check_frame(bench, result, first_commit, first_recon, label, count=None):
+def check_frame(bench, result, first_commit, first_recon, label, count=None, default_from=None):
     decisions = result.decisions if count is None else result.decisions[:count]
     commits = bench.commits[first_commit:first_commit + len(decisions)]
     recons = bench.recons[first_recon:]
+    written = [decision for decision in decisions if not decision.dropped]
     assert len(commits) == len(decisions), f"{label}: {len(commits)} commits for {len(decisions)} MBs"
-    assert len(recons) == len(decisions), f"{label}: {len(recons)} reconstructions for {len(decisions)} MBs"
+    assert len(recons) == len(written), f"{label}: {len(recons)} reconstructions for {len(written)} MBs"
+    slice_of = {}
+    for outcome in result.slices:
+        for position in outcome.positions():
+            slice_of[position] = outcome
     types = []
-    for index, (decision, info, recon) in enumerate(zip(decisions, commits, recons)):
+    recon_index = 0
+    for index, (decision, info) in enumerate(zip(decisions, commits)):
         where = f"{label} MB ({decision.x}, {decision.y})"
+        outcome = slice_of[index]
+        last = decision.x == result.columns - 1 and decision.y == result.rows - 1
+        dflt = int(default_from is not None and outcome.index >= default_from)
+        assert (info["first_in_slice"], info["first_in_row"], info["last_in_row"], info["last_in_frame"]) == (
+            index == outcome.first, decision.x == 0, decision.x == result.columns - 1, last), f"{where}: flags"
+        assert info["last_in_slice"] == (index == outcome.first + outcome.size - 1), f"{where}: last in slice"
+        assert info["mcu_y"] == decision.y, f"{where}: row {info['mcu_y']}"
+        assert info["dflt_set"] == dflt, f"{where}: dflt_set {info['dflt_set']}, slice set {dflt}"
+        if decision.dropped:
+            assert info["kind"] == MCU_DROP, f"{where}: kind {info['kind']} for a dropped position"
+            continue
+        recon = recons[recon_index]
+        recon_index += 1
         types.append(decision.mb_type)
         assert info["mb_type"] == decision.mb_type, (
             f"{where}: type {info['mb_type']}, model {decision.mb_type} costs {decision.costs} "
-            f"bits {decision.candidate_bits} allowed {decision.allowed}")
-        expected_kind = MCU_FILL if decision.fill else (
-            MCU_FALLBACK if decision.mb_type == link.MB_FALLBACK else MCU_CODED)
+            f"bits {decision.candidate_bits} allowed {decision.allowed} checks "
+            f"{(decision.skip_ok, decision.inter_ok)}")
+        expected_kind = MCU_FALLBACK if decision.mb_type == link.MB_FALLBACK else MCU_CODED
         assert info["kind"] == expected_kind, f"{where}: kind {info['kind']}, expected {expected_kind}"
-        assert (info["first_in_row"], info["last_in_row"]) == (decision.x == 0, decision.x == result.columns - 1), (
-            f"{where}: row flags")
         if decision.mb_type == link.MB_INTER:
             assert (signed(info["mvd_x"], 10), signed(info["mvd_y"], 10)) == tuple(decision.mvd), (
                 f"{where}: vector difference")
@@ -362,8 +425,7 @@ def check_frame(bench, result, first_commit, first_recon, label, count=None):
                 f"{expected.reshape(8, 8)}")
         assert (recon["mb_x"], recon["mb_y"]) == (decision.x, decision.y), f"{where}: recon position"
         assert recon["buffer"] == result.ref_buf, f"{where}: reference buffer"
-        last = decision.x == result.columns - 1 and decision.y == result.rows - 1
-        assert recon["last_in_frame"] == last and info["last_in_frame"] == last, f"{where}: last in frame"
+        assert recon["last_in_frame"] == last, f"{where}: last in frame"
         assert recon["beats"] == recon_beats(result.reconstruction, decision.x, decision.y), (
             f"{where}: reconstruction differs")
     return types
@@ -393,6 +455,10 @@ class LinkRun:
         dut = self.dut
         dut.job_valid_i.value = 0
         dut.frame_begin_i.value = 0
+        dut.huff_dflt_i.value = 0
+        dut.pk_abort_i.value = 0
+        dut.recw_lost_i.value = 0
+        dut.pk_lost_i.value = 0
         dut.qt_min_ok_i.value = 1
         dut.cs_commit_ready_i.value = 1
         dut.rs_commit_ready_i.value = 1
@@ -405,9 +471,12 @@ class LinkRun:
         self.bench.stall = self.stall
         cocotb.start_soon(self.bench.run())
 
-    def plan(self, spec):
-        """Descriptor and records of a frame, with its fill positions applied for the model."""
-        width, height, rows_per_slice, budget, weight, step, fills = spec[:7]
+    def plan(self, spec, vectors=None):
+        """Descriptor and records of a frame, with its drop positions applied for the model.
+
+        vectors, a callable of (mb_x, mb_y), replaces the vectors drawn from the frame's step.
+        """
+        width, height, rows_per_slice, budget, weight, step, drops = spec[:7]
         nrng = self.nrng
         desc = link_desc(width, height, rows_per_slice, budget, weight, 24, 24)
         source = content(nrng, height, width)
@@ -421,8 +490,7 @@ class LinkRun:
             source = {name: np.clip(shifted[name].astype(np.int64)
                                     + nrng.integers(-noise, noise + 1, shifted[name].shape), 0, 255).astype(np.uint8)
                       for name in link.PLANE_NAMES}
-        vectors = None
-        if reference is not None:
+        if reference is not None and vectors is None:
             choices = [(-step[0], -step[1]), (0, 0), (-step[0] + 1, -step[1]), (30, -2)]
             vectors = {(x, y): choices[int(nrng.integers(0, 4))] if len(spec) < 8 else (-step[0], -step[1])
                        for y in range((height + 15) // 16) for x in range((width + 15) // 16)}
@@ -432,22 +500,43 @@ class LinkRun:
             columns = (width + 15) // 16
             bound = max(link.fallback_bound(self.model.current), link.fallback_bound(huffman.DEFAULT_SET))
             desc["budget"] = link.SLICE_RESERVE + min(rows_per_slice, (height + 15) // 16) * columns * bound
-        # a short record becomes a fill MB in the model and a fill job here
-        model_records = [records.short(record, 10) if index in fills else record
+        # a short record ends its slice in the model, and its position is the first drop here
+        model_records = [records.short(record, 10) if index in drops else record
                          for index, record in enumerate(frame_records)]
         return desc, frame_records, model_records
 
-    async def code(self, spec, abort_after=None, planned=None):
-        """Code one frame in the harness and the model and compare everything."""
+    async def code(self, spec, abort_after=None, planned=None, parity_fail=None, default_from=None,
+                   marks=(), header_abort_at=None):
+        """Code one frame in the harness and the model and compare everything.
+
+        marks are invalid rows (job index, port, first row, last row) reported to the harness by
+        jv_recw or jv_pack; the model takes them as lost rows of the frame. header_abort_at pulses
+        pk_abort_i after that job, as jv_pack does when the frame header fails parity after the
+        frame's last job has been issued.
+        """
         dut, bench, number = self.dut, self.bench, self.number
-        fills = spec[6]
+        drops = spec[6]
         desc, frame_records, model_records = planned or self.plan(spec)
-        result = self.model.encode_frame(desc, self.banks, model_records)
+        lost_rows = sorted({row for _, _, first, last in marks for row in range(first, last + 1)})
+        result = link.encode_frame(self.model, desc, self.banks, model_records, parity_fail=parity_fail,
+                                   default_from=default_from, lost_rows=lost_rows)
+        bench.table_set = self.model.current
+        marks = list(marks)
+        for outcome in result.slices:
+            if outcome.kind == "parity":
+                # a slice cut short by a look-up parity error is marked by jv_pack
+                rows = outcome.rows(result.columns)
+                marks.append((outcome.first + outcome.size - 1, "pk_lost_i", rows[0], rows[-1]))
+        pulses = [(index, port, rows_word(first, last)) for index, port, first, last in marks]
+        if header_abort_at is not None:
+            pulses.append((header_abort_at, "pk_abort_i", 1))
+            self.model.intra_request = True
         first_commit, first_recon = len(bench.commits), len(bench.recons)
+        first_check = len(bench.checks)
         slices = len(bench.slice_bits)
         events = bench.fallback_events
         start = bench.cycle
-        accepted = await bench.frame(desc, number, frame_records, fills, abort_after)
+        accepted = await bench.frame(desc, number, frame_records, drops, abort_after, default_from, pulses)
         self.number += 1
         assert accepted != result.rejected, f"frame {number}: verdict differs from the model"
         assert bench.fb_bounds[-1] == result.fb_bound, (
@@ -455,7 +544,11 @@ class LinkRun:
         if not accepted:
             return result
         label = f"frame {number}"
-        types = check_frame(bench, result, first_commit, first_recon, label, abort_after)
+        types = check_frame(bench, result, first_commit, first_recon, label, abort_after, default_from)
+        decided = [decision for decision in result.decisions[:abort_after] if not decision.dropped]
+        expected_checks = [(int(decision.skip_ok), int(decision.inter_ok)) for decision in decided]
+        assert bench.checks[first_check:] == expected_checks, (
+            f"{label}: region checks {bench.checks[first_check:]}, model {expected_checks}")
         assert int(dut.ref_buf_o.value) == result.ref_buf, f"{label}: REF_BUF"
         if abort_after is not None:
             # the frame ended by a parity error asks for an intra frame next
@@ -471,9 +564,9 @@ class LinkRun:
         assert int(dut.intra_req_o.value) == int(self.model.intra_request), f"{label}: INTRA_REQ"
         for mb_type in types:
             self.counts[mb_type] += 1
-        # occupancy from commit to commit, over frames without fill MBs
+        # occupancy from commit to commit, over frames without dropped MBs
         commit_cycles = bench.commit_cycles[first_commit:]
-        if not fills:
+        if not drops:
             self.occupancy_mbs += len(commit_cycles) - 1
             self.occupancy_cycles += commit_cycles[-1] - commit_cycles[0]
         dut._log.info("%s: %s types %s, %d cycles", label, "intra" if result.intra_frame else "inter",
@@ -616,3 +709,110 @@ async def test_link_close(dut):
     result = await run.code(spec, planned=planned)
     assert result.decisions[0].mb_type == first.mb_type and not result.decisions[0].forced, (
         "the exact budget changed the model's first decision")
+
+
+EDGE_VECTORS = ((0, -40), (0, 40), (-40, 0), (40, 0), (-40, -40), (40, 40), (0, -17), (0, 17),
+                (0, -16), (0, 15), (3, 1), (0, 0), (0, -1), (-3, 16))
+
+
+def count_checks(result):
+    """MBs whose skip or inter candidate the region check removed, inter only where in range."""
+    skip = sum(not decision.dropped and not decision.skip_ok for decision in result.decisions)
+    inter = sum(not decision.dropped and not decision.inter_ok and link.MB_INTER not in decision.costs
+                and abs(decision.mv[0]) <= 255 and abs(decision.mv[1]) <= 255 for decision in result.decisions)
+    return skip, inter
+
+
+@cocotb.test()
+async def test_link_region(dut):
+    """Region checks of vectors past every edge, rows made invalid by marks and drops, the map rebuilt at each start."""
+    run = LinkRun(dut, stall=0.1)
+    await run.start()
+    spec = (48, 64, 1, 0xFFFFFFFF, 40, (0, 0), ())
+    await run.code(spec)
+    removed = [0, 0]
+    for frame, (drops, marks) in enumerate([
+        # rows 1 and 3 marked by write errors and a parity error, rows 1 to 2 in one mark
+        ((), ((2, "recw_lost_i", 1, 1), (7, "pk_lost_i", 3, 3), (9, "recw_lost_i", 1, 2))),
+        # slice 2 emitted empty, its row marked by jv_md itself
+        ((6,), ((0, "recw_lost_i", 0, 0),)),
+        ((), ()),
+        ((4,), ((11, "pk_lost_i", 0, 3),)),
+        ((), ()),
+    ]):
+        def vectors(x, y, offset=frame):
+            return EDGE_VECTORS[(x + 3 * y + 5 * offset) % len(EDGE_VECTORS)]
+        planned = run.plan((48, 64, 1, 0xFFFFFFFF, 40, (0, 0), drops, 0), vectors)
+        planned[0]["vrange_horizontal"] = planned[0]["vrange_vertical"] = 255
+        result = await run.code((48, 64, 1, 0xFFFFFFFF, 40, (0, 0), drops), planned=planned, marks=marks)
+        skip, inter = count_checks(result)
+        removed[0] += skip
+        removed[1] += inter
+        if frame == 2:
+            # a rejected link frame changes neither the map nor the pending rows
+            rejected = await run.code((48, 64, 1, 100, 40, (0, 0), ()))
+            assert rejected.rejected, "the frame with a budget of 100 was accepted"
+    dut._log.info("region checks removed skip %d times and inter %d times", *removed)
+    assert removed[0] > 0 and removed[1] > 0, f"the marks removed too few candidates: {removed}"
+
+
+@cocotb.test()
+async def test_link_drops(dut):
+    """Dropped positions pass at one per cycle, empty slices, and a frame whose last MB is dropped."""
+    run = LinkRun(dut, stall=0.0)
+    await run.start()
+    await run.code((64, 48, 3, 0xFFFFFFFF, 40, (0, 0), ()))
+    bench = run.bench
+    first = len(bench.commits)
+    await run.code((64, 48, 3, 0xFFFFFFFF, 40, (1, 0), (1,)))
+    drop_cycles = [cycle for info, cycle in zip(bench.commits[first:], bench.commit_cycles[first:])
+                   if info["kind"] == MCU_DROP]
+    assert len(drop_cycles) == 11, f"{len(drop_cycles)} dropped MBs"
+    gaps = [later - earlier for earlier, later in zip(drop_cycles, drop_cycles[1:])]
+    met = record_metric("md_link_cycles_per_drop", max(gaps), "cycles", 1, "<=")
+    assert met, f"dropped MBs pass {gaps} cycles apart"
+    # the last slice empty, so the frame ends on a dropped MB
+    await run.code((64, 48, 1, 0xFFFFFFFF, 40, (0, 1), (8,)))
+    assert bench.commits[-1]["kind"] == MCU_DROP and bench.commits[-1]["last_in_frame"], "frame end"
+    # every slice empty, then slices ended early under backpressure
+    await run.code((64, 48, 1, 0xFFFFFFFF, 40, (0, 0), (0, 4, 8)))
+    run.stall = run.bench.stall = 0.3
+    await run.code((64, 48, 2, None, 40, (1, 1), (2, 9)))
+    await run.code((64, 48, 2, 0xFFFFFFFF, 40, (1, 0), ()))
+
+
+@cocotb.test()
+async def test_link_slice_set(dut):
+    """Slices from a parity error on take the default set for their lengths, F and dflt_set."""
+    run = LinkRun(dut, stall=0.1)
+    await run.start()
+    # two frames that build a set and install it
+    for budget in (0xFFFFFFFF, 0xFFFFFFFF):
+        planned = run.plan((48, 48, 1, budget, 40, (0, 0), ()))
+        planned[0]["adapt"] = True
+        await run.code((48, 48, 1, budget, 40, (0, 0), ()), planned=planned)
+    assert run.model.current.name != "default", "no built set is current"
+    # a look-up of the first MB's type fails, slices 1 on use the default set, slice 2 is empty
+    spec = (48, 48, 1, None, 40, (1, 0), (6,))
+    planned = run.plan(spec)
+    probe = copy.deepcopy(run.model).encode_frame(planned[0], run.banks, planned[2])
+    failing = (huffman.TABLE_SIDE, probe.decisions[0].mb_type)
+    result = await run.code(spec, planned=planned, parity_fail=failing, default_from=1)
+    assert [outcome.kind for outcome in result.slices] == ["parity", "whole", "empty"], (
+        f"slices {[outcome.kind for outcome in result.slices]}")
+    assert [decision.table_set for decision in result.decisions[3:6]] == ["default"] * 3
+    # the default set is current from the next frame on
+    await run.code((48, 48, 1, None, 40, (0, 1), ()))
+
+
+@cocotb.test()
+async def test_link_header_abort(dut):
+    """A parity error in the frame header after the frame's last job asks for an intra frame."""
+    run = LinkRun(dut, stall=0.1)
+    await run.start()
+    await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
+    await run.code((48, 32, 1, 0xFFFFFFFF, 40, (1, 0), ()), header_abort_at=5)
+    assert int(dut.intra_req_o.value) == 1, "INTRA_REQ after the header parity error"
+    result = await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
+    assert result.intra_frame, "the frame after the header parity error is not intra"
+    assert int(dut.intra_req_o.value) == 0, "INTRA_REQ after the intra frame"

@@ -42,13 +42,17 @@ module jv_recw_unit_tb
     input  logic [ AXI_IDW-1:0] axi_bid,
     input  logic [         1:0] axi_bresp,
 
-    output logic idle,
-    output logic ev_axi_err
+    output logic             idle,
+    output logic             ev_axi_err,
+    output logic             lost_valid,
+    output logic [MCU_W-1:0] lost_first,
+    output logic [MCU_W-1:0] lost_last
 );
 
   // the other descriptor fields are not read by the unit
   jv_desc_t desc;
   jv_recon_info_t commit_info;
+  jv_rows_t lost;
 
   always_comb begin
     desc = '0;
@@ -95,7 +99,12 @@ module jv_recw_unit_tb
       .axi_bid_i        (axi_bid),
       .axi_bresp_i      (axi_bresp),
       .idle_o           (idle),
-      .ev_axi_err_o     (ev_axi_err)
+      .ev_axi_err_o     (ev_axi_err),
+      .lost_o           (lost)
   );
+
+  assign lost_valid = lost.valid;
+  assign lost_first = lost.first;
+  assign lost_last  = lost.last;
 
 endmodule

@@ -75,6 +75,10 @@ class Bench:
         self.b_seen = 0
         self.b_errors = 0
         self.err_pulses = 0
+        self.strays = 0
+        self.stray_errors = 0
+        self.lost_due = None
+        self.lost_rows = []
         self.max_outstanding = 0
         self.aw_hold = None
         self.w_hold = None
@@ -171,7 +175,7 @@ class Bench:
 
     def check_reset_outputs(self):
         dut = self.dut
-        for name in ("axi_awvalid", "axi_wvalid", "axi_bready", "rs_commit_ready", "ev_axi_err"):
+        for name in ("axi_awvalid", "axi_wvalid", "axi_bready", "rs_commit_ready", "ev_axi_err", "lost_valid"):
             value = getattr(dut, name).value
             assert value.is_resolvable and int(value) == 0, f"{name} is {value} during reset"
 
@@ -189,6 +193,17 @@ class Bench:
         assert int(dut.ev_axi_err.value) == int(error_now), "error event not in the cycle of its response"
         if error_now:
             self.err_pulses += 1
+
+        # lost rows, in the cycle after an error response that answers a burst
+        lost = int(dut.lost_valid.value)
+        if self.lost_due is None:
+            assert not lost, "lost rows without an error response to a burst"
+        else:
+            rows = (int(dut.lost_first.value), int(dut.lost_last.value))
+            assert lost and rows == (self.lost_due, self.lost_due), (
+                f"lost {lost} rows {rows}, expected row {self.lost_due}")
+            self.lost_rows.append(self.lost_due)
+        self.lost_due = None
 
         # commits
         if int(dut.rs_commit_valid.value) and int(dut.rs_commit_ready.value):
@@ -250,12 +265,17 @@ class Bench:
         self.w_hold = payload if wvalid and not wready else None
 
         # write response
-        if int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
+        if int(dut.axi_bvalid.value) and int(dut.axi_bready.value) and self.b_seen == self.aw_seen:
+            # a response while no burst waits for one, only sent while nothing is presented
+            assert not awvalid, "stray response while an address is presented"
+            self.strays += 1
+            self.stray_errors += int(int(dut.axi_bresp.value) != OKAY)
+        elif int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
             resp = int(dut.axi_bresp.value)
-            self.b_seen += 1
             if resp != OKAY:
                 self.b_errors += 1
-            assert self.b_seen <= self.aw_seen, "response before its address"
+                self.lost_due = self.commits[self.b_seen // 2].mb_y
+            self.b_seen += 1
 
         outstanding = self.aw_seen - self.b_seen
         assert outstanding <= MAX_OUTSTANDING, f"{outstanding} bursts wait for their response"
@@ -292,8 +312,8 @@ class Bench:
         assert self.aw_seen == 2 * count, f"{self.aw_seen} bursts for {count} MBs"
         assert self.w_seen == ref.RECORD_BEATS * count, f"{self.w_seen} beats for {count} MBs"
         assert self.b_seen == 2 * count, f"{self.b_seen} responses for {count} MBs"
-        assert self.err_pulses == self.b_errors, (
-            f"{self.err_pulses} error events for {self.b_errors} error responses")
+        assert self.err_pulses == self.b_errors + self.stray_errors, (
+            f"{self.err_pulses} error events for {self.b_errors + self.stray_errors} error responses")
 
     def place_all(self, mbs):
         for mb in mbs:
@@ -351,6 +371,7 @@ class Responder:
         self.applied = 0
         self.b_sent = 0
         self.b_pending = False
+        self.strays = []
 
     def apply(self):
         while self.applied < min(len(self.addresses), len(self.data)):
@@ -376,7 +397,14 @@ class Responder:
             if not self.b_pending:
                 dut.axi_bvalid.value = 0
                 complete = min(len(self.addresses), len(self.data))
-                if self.b_open and self.b_sent < complete and rng.random() < self.rate:
+                quiet = self.b_sent == len(self.addresses) and not int(dut.axi_awvalid.value)
+                if self.strays and quiet:
+                    # a response that answers no burst
+                    self.b_pending = True
+                    dut.axi_bvalid.value = 1
+                    dut.axi_bresp.value = self.strays.pop()
+                    self.b_sent -= 1
+                elif self.b_open and self.b_sent < complete and rng.random() < self.rate:
                     self.b_pending = True
                     dut.axi_bvalid.value = 1
                     dut.axi_bresp.value = self.responses.get(self.b_sent, OKAY)
@@ -572,6 +600,42 @@ async def test_errors_and_stalls(dut):
     bench.place_all(mbs)
     mismatched = [address for address, value in bench.image.items() if responder.image.get(address) != value]
     assert not mismatched, f"{len(mismatched)} bytes differ, first at {mismatched[0]:#012x}"
+
+
+@cocotb.test()
+async def test_lost_rows(dut):
+    """Error responses give the row of their burst's tile on lost_o, responses to no burst give none."""
+    rng = random.Random(SEED * 1009 + 6)
+    bench = Bench(dut, rng)
+    mbs_per_round = 6
+    # bursts answered with an error: single ones, two in a row, luma and chroma, first and last
+    errors = {0: SLVERR, 3: DECERR, 4: SLVERR, 5: SLVERR, 11: DECERR, 14: SLVERR, 23: DECERR}
+    responder = Responder(dut, rng, errors, rate=0.6)
+    await bench.start()
+    cocotb.start_soon(responder.run())
+    start_watchdog(dut.clk, 100000)
+
+    layout = full_range_layout(rng)
+    bench.set_layout(layout)
+    rows = [0, 1023, 135, 1, 512, 67]
+    mbs = []
+    for round_index in range(2):
+        group = [ref.random_macroblock(rng, round_index, rng.randrange(1024), rows[(i + round_index) % 6], layout)
+                 for i in range(mbs_per_round)]
+        mbs += group
+        await bench.feed(group, gap=0.2)
+        await bench.drain()
+        # responses that answer no burst, while nothing is presented
+        strays_before, errors_before = bench.strays, bench.err_pulses
+        responder.strays = [SLVERR, OKAY, DECERR]
+        await poll(bench, lambda: bench.strays - strays_before == 3, 2000)
+        await ClockCycles(dut.clk, 3)
+        assert bench.err_pulses - errors_before == 2, "error events of the stray responses"
+
+    bench.finish_checks()
+    expected = [mbs[index // 2].mb_y for index in sorted(errors)]
+    assert bench.lost_rows == expected, f"lost rows {bench.lost_rows}, expected {expected}"
+    assert bench.err_pulses == len(errors) + 4, f"{bench.err_pulses} error events"
 
 
 @cocotb.test()
