@@ -59,6 +59,7 @@ module jv_mbuf
 
   // frame geometry, two stages after frame_begin_i
   logic geometry_q;
+  logic link_q;
   logic [MCU_W-1:0] last_col_q;
   logic [MCU_W-1:0] last_row_q;
   logic [MCU_W-1:0] slice_rows_q;
@@ -68,6 +69,7 @@ module jv_mbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       geometry_q <= 1'b0;
+      link_q <= 1'b0;
       last_col_q <= '0;
       last_row_q <= '0;
       slice_rows_q <= '0;
@@ -76,6 +78,7 @@ module jv_mbuf
     end else begin
       geometry_q <= frame_begin_i;
       if (frame_begin_i) begin
+        link_q <= desc_i.mode == MODE_LINK;
         last_col_q <= desc_i.mcu_cols - 1'b1;
         last_row_q <= desc_i.mcu_rows - 1'b1;
         slice_rows_q <= desc_i.rows_per_slice < desc_i.mcu_rows ?
@@ -95,10 +98,12 @@ module jv_mbuf
   logic at_row_end;
   logic at_slice_end;
   logic at_frame_end;
+  logic at_slice_start;
 
-  assign at_row_end   = pos_x_q == last_col_q;
+  assign at_row_end = pos_x_q == last_col_q;
   assign at_slice_end = at_row_end && (slice_row_q == last_slice_row_q || pos_y_q == last_row_q);
   assign at_frame_end = at_row_end && pos_y_q == last_row_q;
+  assign at_slice_start = pos_x_q == '0 && slice_row_q == '0;
 
   // state
   frame_state_e frame_state_q;
@@ -108,6 +113,10 @@ module jv_mbuf
   logic frame_open_q;
   logic noted_q;
   logic abort_q;
+  logic drop_q;
+  logic early_valid_q;
+  logic [MCU_W-1:0] early_x_q;
+  logic [MCU_W-1:0] early_y_q;
   logic [BEAT_W-1:0] beat_q;
   logic write_slot_q;
   logic next_slot_q;
@@ -137,6 +146,7 @@ module jv_mbuf
   logic in_outside;
   logic in_here;
   logic in_ahead;
+  logic in_ended;
 
   assign head_port = accept && phase_q == PHASE_HEADER;
 
@@ -164,6 +174,10 @@ module jv_mbuf
   assign in_here = head_x == pos_x_q && head_y == pos_y_q;
   assign in_ahead = !in_outside && (head_y > pos_y_q || (head_y == pos_y_q && head_x > pos_x_q));
 
+  // at or after the first dropped position of the latest early slice end
+  assign in_ended = link_q && early_valid_q && !in_outside &&
+      (head_y > early_y_q || (head_y == early_y_q && head_x >= early_x_q));
+
   // job queue
   logic queue_ready;
   logic [QUEUE_COUNT_W-1:0] queue_count;
@@ -179,14 +193,17 @@ module jv_mbuf
 
   // every beat of a slice's last record waits for the gate, the header too,
   // because any of them can carry the record's tlast. the gate inputs come
-  // straight from flops, so tready still sees no record input
+  // straight from flops, so tready still sees no record input. a drop run
+  // holds no record and passes the slice end without the gate
   logic slice_hold;
 
-  assign slice_hold = frame_state_q == FRAME_RUN && phase_q != PHASE_DROP && at_slice_end && !gate_open;
+  assign slice_hold = frame_state_q == FRAME_RUN && phase_q != PHASE_DROP && !drop_q &&
+      at_slice_end && !gate_open;
   assign rec_tready_o = ready_q && init_done_i && !slice_hold;
   assign accept = rec_tvalid_i && rec_tready_o;
 
   // intake decisions
+  jv_job_kind_e skip_kind;
   logic push;
   jv_job_kind_e push_kind;
   logic start_frame;
@@ -196,6 +213,8 @@ module jv_mbuf
   logic advance_beat;
   logic send_abort;
   logic set_noted;
+  logic drop_begin;
+  logic early_set;
   logic ev_short;
   logic ev_long;
   logic ev_order;
@@ -203,9 +222,11 @@ module jv_mbuf
   logic ev_extra;
   phase_e phase_d;
 
+  assign skip_kind = link_q ? JOB_DROP : JOB_FILL;
+
   always_comb begin
     push = 1'b0;
-    push_kind = JOB_FILL;
+    push_kind = skip_kind;
     start_frame = 1'b0;
     take_slot = 1'b0;
     release_slot = 1'b0;
@@ -213,6 +234,8 @@ module jv_mbuf
     advance_beat = 1'b0;
     send_abort = 1'b0;
     set_noted = 1'b0;
+    drop_begin = 1'b0;
+    early_set = 1'b0;
     ev_short = 1'b0;
     ev_long = 1'b0;
     ev_order = 1'b0;
@@ -233,20 +256,39 @@ module jv_mbuf
         end
       end
     end else if (init_done_i) begin
+      // the rest of an ended link slice, one drop per cycle. headers wait
+      // until the run is over, so every record is judged against the
+      // position after it
+      if (drop_q && queue_ready) begin
+        push = 1'b1;
+      end
+
       unique case (phase_q)
         PHASE_HEADER: begin
-          if (head_valid && frame_state_q == FRAME_RUN) begin
+          if (head_valid && frame_state_q == FRAME_RUN && !drop_q) begin
             if (head_sof || in_ahead) begin
-              // fill the positions in front of a record ahead of P or of the
-              // start of the next frame, holding the header meanwhile
+              // fill or drop the positions in front of a record ahead of P
+              // or of the start of the next frame, holding the header
+              // meanwhile
               if (queue_ready) begin
                 push = 1'b1;
                 set_noted = 1'b1;
+                early_set = link_q && !noted_q;
                 ev_cut = !noted_q && head_sof;
                 ev_order = !noted_q && !head_sof;
               end
+            end else if (in_here && link_q && noted_q && !at_slice_start) begin
+              // reached by drops inside its slice, so the slice stays empty
+              take_header = 1'b1;
+              drop_begin = 1'b1;
+              phase_d = head_last ? PHASE_HEADER : PHASE_DROP;
             end else if (in_here) begin
-              if (head_last) begin
+              if (head_last && link_q) begin
+                take_header = 1'b1;
+                drop_begin = 1'b1;
+                early_set = 1'b1;
+                ev_short = 1'b1;
+              end else if (head_last) begin
                 if (queue_ready) begin
                   take_header = 1'b1;
                   push = 1'b1;
@@ -259,7 +301,7 @@ module jv_mbuf
               end
             end else begin
               take_header = 1'b1;
-              ev_order = 1'b1;
+              ev_order = !in_ended;
               phase_d = head_last ? PHASE_HEADER : PHASE_DROP;
             end
           end else if (head_valid && frame_state_q == FRAME_IDLE) begin
@@ -274,11 +316,14 @@ module jv_mbuf
         end
         PHASE_SAMPLE: begin
           if (accept && (final_beat || rec_tlast_i)) begin
-            push = 1'b1;
             if (final_beat && rec_tlast_i) begin
+              push = 1'b1;
               push_kind = JOB_MCU;
             end else begin
               release_slot = 1'b1;
+              push = !link_q;
+              drop_begin = link_q;
+              early_set = link_q;
             end
             ev_short = !final_beat;
             ev_long  = !rec_tlast_i;
@@ -344,6 +389,10 @@ module jv_mbuf
       frame_start_q <= 1'b0;
       frame_open_q <= 1'b0;
       abort_q <= 1'b0;
+      drop_q <= 1'b0;
+      early_valid_q <= 1'b0;
+      early_x_q <= '0;
+      early_y_q <= '0;
       pos_x_q <= '0;
       pos_y_q <= '0;
       slice_row_q <= '0;
@@ -362,10 +411,24 @@ module jv_mbuf
           frame_open_q  <= 1'b0;
         end else begin
           frame_state_q <= FRAME_RUN;
+          early_valid_q <= 1'b0;
           pos_x_q <= '0;
           pos_y_q <= '0;
           slice_row_q <= '0;
         end
+      end
+
+      if (early_set) begin
+        early_valid_q <= 1'b1;
+        early_x_q <= pos_x_q;
+        early_y_q <= pos_y_q;
+      end
+
+      // a drop run ends with its slice or gives way to an abort
+      if (drop_begin) begin
+        drop_q <= 1'b1;
+      end else if (send_abort || (drop_q && advance && at_slice_end)) begin
+        drop_q <= 1'b0;
       end
 
       if (frame_done_i) begin
@@ -490,7 +553,7 @@ module jv_mbuf
   logic link_mcu;
   logic [$bits(jv_job_t)-1:0] queue_out;
 
-  assign link_mcu = push_kind == JOB_MCU && desc_i.mode == MODE_LINK;
+  assign link_mcu = push_kind == JOB_MCU && link_q;
 
   always_comb begin
     push_job.kind = push_kind;
@@ -569,6 +632,17 @@ module jv_mbuf
   `JV_ASSERT_NEVER(verdict_stray_a, verdict_valid_i && frame_state_q != FRAME_WAIT)
   `JV_ASSERT_NEVER(verdict_early_a, verdict_valid_i && (frame_begin_i || geometry_q))
   `JV_ASSERT_NEVER(ready_reset_a, rec_tready_o && !init_done_i)
+
+  // drop runs
+  `JV_ASSERT_NEVER(drop_state_a, drop_q && (frame_state_q != FRAME_RUN || !link_q))
+  `JV_ASSERT_NEVER(drop_phase_a, drop_q && phase_q == PHASE_SAMPLE)
+  `JV_ASSERT_NEVER(drop_intake_a, drop_q && (take_header || take_slot || start_frame))
+  `JV_ASSERT_NEVER(drop_begin_a, drop_begin && (drop_q || !link_q || push))
+  `JV_ASSERT_NEVER(drop_wait_a, drop_q && !abort_q && queue_ready && !push)
+  `JV_ASSERT_NEVER(drop_slot_a, drop_q && |(slot_busy_q & ~slot_issued_q))
+  `JV_ASSERT_NEVER(fill_link_a, push && push_kind == JOB_FILL && link_q)
+  `JV_ASSERT_NEVER(drop_jpeg_a, push && push_kind == JOB_DROP && !link_q)
+  `JV_ASSERT_NEVER(early_jpeg_a, early_valid_q && !link_q)
   `JV_ASSERT_KNOWN(job_valid_known_a, job_valid_o)
   `JV_ASSERT_KNOWN(tready_known_a, rec_tready_o)
 
@@ -609,6 +683,22 @@ module jv_mbuf
 
   `JV_ASSERT(job_raster_a, job_fire |-> job_in_order)
   `JV_ASSERT(job_slot_a, job_fire && job_o.kind == JOB_MCU |-> slot_issued_q[job_o.slot])
+
+  // once a slice drops a position, every later position of it is dropped
+  logic order_dropping_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_dropping_q <= 1'b0;
+    end else if (job_valid_o && job_ready_i) begin
+      order_dropping_q <= job_o.kind == JOB_DROP && !job_o.last_in_slice;
+    end
+  end
+
+  `JV_ASSERT(drop_rest_a, job_fire && order_dropping_q |-> job_o.kind == JOB_DROP)
+  `JV_ASSERT(
+      drop_no_slot_a,
+      job_fire && job_o.kind == JOB_DROP |-> job_o.slot == 1'b0 && job_o.mv_x == '0 && job_o.mv_y == '0)
 `endif
 
 endmodule
