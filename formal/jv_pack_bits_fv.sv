@@ -39,6 +39,8 @@ module jv_pack_bits_fv
   logic                         abort;
   logic                         aborted;
   logic                         term_seen;
+  logic                         slice_perr;
+  logic                         slice_lost;
   logic                         mcu_done;
   logic      [       31:0]      data_bits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -73,6 +75,8 @@ module jv_pack_bits_fv
       .abort_o       (abort),
       .aborted_o     (aborted),
       .term_seen_o   (term_seen),
+      .slice_perr_o  (slice_perr),
+      .slice_lost_o  (slice_lost),
       .pk_mcu_done_o (mcu_done),
       .pk_data_bits_o(data_bits)
   );

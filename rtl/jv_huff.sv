@@ -27,8 +27,12 @@ module jv_huff
     input  logic parity_err_i,
     output logic build_busy_o,
 
+    // set of a slice that starts now
+    output logic new_dflt_o,
+
     // code look-up
     input  logic                   lk_valid_i,
+    input  logic                   lk_dflt_i,
     input  jv_table_e              lk_table_i,
     input  logic      [ SYM_W-1:0] lk_symbol_i,
     output logic      [CODE_W-1:0] lk_code_o,
@@ -83,7 +87,8 @@ module jv_huff
     endcase
   end
 
-  // a parity error since the last frame start returns to the default set
+  // a parity error returns to the default set, for new slices at once and for every look-up at the
+  // next frame start, because the open frame keeps reading the half it started with
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_set_q      <= SET_DEFAULT;
@@ -142,6 +147,7 @@ module jv_huff
 
   assign set_id_o = set_id_q;
   assign set_changed_o = set_changed_q;
+  assign new_dflt_o = cur_set_q == SET_DEFAULT || perr_seen_q;
 
   // build control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,6 +282,7 @@ module jv_huff
       .rst_ni     (rst_ni),
       .cur_set_i  (cur_set_q),
       .lk_valid_i (lk_valid_i),
+      .lk_dflt_i  (lk_dflt_i),
       .lk_table_i (lk_table_i),
       .lk_symbol_i(lk_symbol_i),
       .lk_code_o  (lk_code_o),

@@ -7,8 +7,9 @@ module jv_huff_tbl
     input logic    rst_ni,
     input jv_set_e cur_set_i,
 
-    // look-up
+    // look-up, in the default set when lk_dflt_i is set
     input  logic                   lk_valid_i,
+    input  logic                   lk_dflt_i,
     input  jv_table_e              lk_table_i,
     input  logic      [ SYM_W-1:0] lk_symbol_i,
     output logic      [CODE_W-1:0] lk_code_o,
@@ -50,7 +51,7 @@ module jv_huff_tbl
     logic read;
     logic write;
 
-    assign read  = lk_valid_i && cur_set_i == (half == 0 ? SET_HALF0 : SET_HALF1);
+    assign read  = lk_valid_i && !lk_dflt_i && cur_set_i == (half == 0 ? SET_HALF0 : SET_HALF1);
     assign write = wr_valid_i && wr_half_i == 1'(half);
 
     jv_ram_1p #(
@@ -85,7 +86,7 @@ module jv_huff_tbl
   always_ff @(posedge clk_i) begin
     if (lk_valid_i) begin
       s1_hit_q   <= index_valid;
-      s1_set_q   <= cur_set_i;
+      s1_set_q   <= lk_dflt_i ? SET_DEFAULT : cur_set_i;
       s1_index_q <= index;
     end
   end

@@ -19,13 +19,16 @@ module jv_pack
     input logic [SET_ID_W-1:0] set_id_i,
     input logic                set_changed_i,
 
-    // symbols
-    input  logic    sym_valid_i,
-    output logic    sym_ready_o,
-    input  jv_sym_t sym_i,
+    // symbols, with the MB row and the table set of their slice
+    input  logic                sym_valid_i,
+    output logic                sym_ready_o,
+    input  jv_sym_t             sym_i,
+    input  logic    [MCU_W-1:0] sym_row_i,
+    input  logic                sym_dflt_i,
 
     // code look-up
     output logic                   lk_valid_o,
+    output logic                   lk_dflt_o,
     output jv_table_e              lk_table_o,
     output logic      [ SYM_W-1:0] lk_symbol_o,
     input  logic      [CODE_W-1:0] lk_code_i,
@@ -54,15 +57,16 @@ module jv_pack
     output logic [BS_UW-1:0] bs_tuser_o,
 
     // status
-    output logic                hdr_done_o,
-    output logic                frame_done_o,
-    output logic                abort_o,
-    output logic                ev_parity_o,
-    output logic                pk_mcu_done_o,
-    output logic [BUDGET_W-1:0] pk_data_bits_o,
-    output logic                slice_bytes_valid_o,
-    output logic [   CNT_W-1:0] slice_bytes_o,
-    output logic                ev_frame_done_o
+    output logic                    hdr_done_o,
+    output logic                    frame_done_o,
+    output logic                    abort_o,
+    output logic                    ev_parity_o,
+    output jv_rows_t                lost_o,
+    output logic                    pk_mcu_done_o,
+    output logic     [BUDGET_W-1:0] pk_data_bits_o,
+    output logic                    slice_bytes_valid_o,
+    output logic     [   CNT_W-1:0] slice_bytes_o,
+    output logic                    ev_frame_done_o
 );
 
   localparam int unsigned COUNT_W = 4;
@@ -90,6 +94,8 @@ module jv_pack
   logic term_seen;
   logic link;
   logic carried_q;
+  logic slice_perr;
+  logic slice_lost;
 
   // header
   logic jpeg_start;
@@ -240,6 +246,7 @@ module jv_pack
 
   // the link header's reads end before the first symbol is taken
   assign lk_valid_o = link_busy ? link_lk_valid : bits_lk_valid;
+  assign lk_dflt_o = !link_busy && link && sym_dflt_i;
   assign lk_table_o = link_busy ? link_lk_table : bits_lk_table;
   assign lk_symbol_o = link_busy ? link_lk_symbol : bits_lk_symbol;
 
@@ -273,6 +280,8 @@ module jv_pack
       .abort_o       (abort_o),
       .aborted_o     (aborted),
       .term_seen_o   (term_seen),
+      .slice_perr_o  (slice_perr),
+      .slice_lost_o  (slice_lost),
       .pk_mcu_done_o (pk_mcu_done_o),
       .pk_data_bits_o(pk_data_bits_o)
   );
@@ -303,6 +312,8 @@ module jv_pack
       .frame_num_i  (desc_i.frame_num),
       .set_id_i     (set_id_i),
       .room_i       (room),
+      .sym_valid_i  (sym_valid_i),
+      .sym_dflt_i   (sym_dflt_i),
       .grp_valid_i  (grp_valid),
       .grp_data_i   (grp_data),
       .grp_count_i  (grp_count),
@@ -388,7 +399,35 @@ module jv_pack
   assign hdr_done_o = hdr_done_q;
   assign frame_done_o = frame_done_q;
   assign ev_frame_done_o = ev_frame_done_q;
-  assign ev_parity_o = abort_o;
+  assign ev_parity_o = abort_o || slice_perr;
+
+  // rows of a link slice whose data a parity error ended, from its first and its last symbol
+  logic [MCU_W-1:0] first_row_q;
+  logic [MCU_W-1:0] last_row_q;
+  jv_rows_t lost_q;
+
+  always_ff @(posedge clk_i) begin
+    if (slice_opened) begin
+      first_row_q <= sym_row_i;
+    end
+    if (sym_valid_i && sym_ready_o) begin
+      last_row_q <= sym_row_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      lost_q.valid <= slice_lost;
+      if (slice_lost) begin
+        lost_q.first <= first_row_q;
+        lost_q.last  <= last_row_q;
+      end
+    end
+  end
+
+  assign lost_o = lost_q;
 
   // checks
   `JV_ASSERT_NEVER(sources_meet_a, hdr_valid && bits_valid)
@@ -398,5 +437,25 @@ module jv_pack
   `JV_ASSERT_NEVER(lookups_meet_a, link_lk_valid && bits_lk_valid)
   `JV_ASSERT(verdict_once_a, !(hdr_start && (hdr_busy || hdr_issued_q)))
   `JV_ASSERT(frame_done_once_a, !(frame_done_q && frame_over))
+  `JV_ASSERT_NEVER(lost_jpeg_a, slice_lost && !link)
+  `JV_ASSERT_NEVER(lost_order_a, lost_o.valid && lost_o.first > lost_o.last)
+
+  // a lost slice is reported while its frame is still open, so its rows are pending before the next
+  // frame starts
+  `JV_ASSERT_NEVER(lost_late_a, lost_o.valid && (done_sent_q || frame_done_q || frame_begin_i))
+
+`ifndef SYNTHESIS
+  // every symbol of a link slice names the set of the slice's first symbol
+  logic slice_dflt_q;
+
+  always_ff @(posedge clk_i) begin
+    if (slice_opened) begin
+      slice_dflt_q <= sym_dflt_i;
+    end
+  end
+
+  `JV_ASSERT_NEVER(slice_set_a,
+                   link && sym_valid_i && sym_ready_o && !aborted && sym_dflt_i != slice_dflt_q)
+`endif
 
 endmodule

@@ -49,6 +49,8 @@ module jv_pack_bits
     output logic        abort_o,
     output logic        aborted_o,
     output logic        term_seen_o,
+    output logic        slice_perr_o,
+    output logic        slice_lost_o,
     output logic        pk_mcu_done_o,
     output logic [31:0] pk_data_bits_o
 );
@@ -108,6 +110,9 @@ module jv_pack_bits
   logic accept;
   logic kill;
   logic perr;
+  logic perr_frame;
+  logic perr_slice;
+  logic dead_q;
   logic abort_q;
   logic term_q;
   logic closed_q;
@@ -136,10 +141,14 @@ module jv_pack_bits
   assign go = !link_i || (slice_open_i && !closing_q);
   assign sym_ready_o = open_i && !closed_q && (abort_q || (room_i && !bubble_q && go));
   assign accept = sym_valid_i && sym_ready_o;
-  assign perr = p2_valid_q && p2_q.kind == SK_CODE && lk_perr_i;
-  assign kill = abort_q || perr;
 
-  assign lk_valid_o = accept && !abort_q && sym_i.kind == SK_CODE;
+  // a parity error ends the frame in the JPEG mode and only the slice's data in the link mode
+  assign perr = p2_valid_q && p2_q.kind == SK_CODE && lk_perr_i && !dead_q;
+  assign perr_frame = perr && !link_i;
+  assign perr_slice = perr && link_i;
+  assign kill = abort_q || perr_frame;
+
+  assign lk_valid_o = accept && !abort_q && !dead_q && sym_i.kind == SK_CODE;
   assign lk_table_o = sym_i.table_id;
   assign lk_symbol_o = sym_i.symbol;
 
@@ -149,7 +158,7 @@ module jv_pack_bits
 
   assign sym_ends_frame = terminates(sym_i.kind, sym_i.frame_last);
   assign p1_ends_frame = terminates(p1_q.kind, p1_q.frame_last);
-  assign term_now = (accept && kill && sym_ends_frame) || (perr && p1_valid_q && p1_ends_frame);
+  assign term_now = (accept && kill && sym_ends_frame) || (perr_frame && p1_valid_q && p1_ends_frame);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,7 +174,7 @@ module jv_pack_bits
       bubble_q <= 1'b0;
       closing_q <= 1'b0;
     end else begin
-      if (perr || abort_i) begin
+      if (perr_frame || abort_i) begin
         abort_q <= 1'b1;
       end
       if (slice_opened_i) begin
@@ -186,9 +195,23 @@ module jv_pack_bits
     end
   end
 
-  assign abort_o = (perr || abort_i) && !abort_q;
+  assign abort_o = (perr_frame || abort_i) && !abort_q;
   assign aborted_o = abort_q;
   assign term_seen_o = term_q;
+
+  // the rest of a link slice after a parity error passes without bits, up to its row end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= 1'b0;
+    end else if (frame_begin_i || slice_opened_i) begin
+      dead_q <= 1'b0;
+    end else if (perr_slice) begin
+      dead_q <= 1'b1;
+    end
+  end
+
+  assign slice_perr_o = perr_slice;
+  assign slice_lost_o = p2_valid_q && p2_q.kind == SK_ROW_END && dead_q;
 
   // look-up wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,7 +220,7 @@ module jv_pack_bits
       p2_valid_q <= 1'b0;
     end else begin
       p1_valid_q <= accept && !kill && sym_i.kind != SK_ABORT;
-      p2_valid_q <= p1_valid_q && !perr;
+      p2_valid_q <= p1_valid_q && !perr_frame;
     end
   end
 
@@ -216,6 +239,10 @@ module jv_pack_bits
   end
 
   // code and extra bits, each left-aligned
+  logic dropped;
+
+  assign dropped = perr_slice || dead_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p3_valid_q <= 1'b0;
@@ -226,24 +253,24 @@ module jv_pack_bits
 
   always_ff @(posedge clk_i) begin
     if (p2_valid_q) begin
-      p3_q.mcu_last   <= p2_q.mcu_last && !perr;
+      p3_q.mcu_last   <= p2_q.mcu_last && !perr_frame;
       p3_q.slice_last <= p2_q.slice_last;
       p3_q.frame_last <= p2_q.frame_last;
-      if (perr) begin
+      if (perr_frame) begin
         p3_q.kind <= IT_TERM;
       end else if (p2_q.kind == SK_ROW_END) begin
         p3_q.kind <= IT_ROW_END;
       end else begin
         p3_q.kind <= IT_DATA;
       end
-      if (p2_q.kind == SK_CODE) begin
+      if (p2_q.kind == SK_CODE && !dropped) begin
         p3_q.code     <= lk_code_i << (CLEN_W'(CODE_W) - lk_len_i);
         p3_q.code_len <= lk_len_i;
       end else begin
         p3_q.code     <= '0;
         p3_q.code_len <= '0;
       end
-      if (p2_q.kind == SK_ROW_END) begin
+      if (p2_q.kind == SK_ROW_END || dropped) begin
         p3_q.extra     <= '0;
         p3_q.extra_len <= '0;
       end else begin
@@ -425,9 +452,11 @@ module jv_pack_bits
   assign increment = (NBITS_W + 1)'(p5_q.nbits) + {1'b0, stuff_counted, 3'b0};
 
   // mcu reports owed for dropped symbols, because jv_md waits on them before it can reach the abort
-  assign lost = 2'(perr && p2_q.mcu_last) + 2'(perr && p1_valid_q && p1_q.mcu_last) +
+  assign lost = 2'(perr_frame && p2_q.mcu_last) + 2'(perr_frame && p1_valid_q && p1_q.mcu_last) +
       2'(accept && kill && sym_i.mcu_last);
-  assign owed_pulse = owed_q != '0 && !(p5_valid_q && p5_q.mcu_last);
+  // owed reports wait for the MCUs still ahead of them in the pipeline, so reports stay in order
+  assign owed_pulse = owed_q != '0 && !(p3_valid_q && p3_q.mcu_last) &&
+      !(p4_valid_q && p4_q.mcu_last) && !(p5_valid_q && p5_q.mcu_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -481,7 +510,7 @@ module jv_pack_bits
   assign carries_extra = accept && (sym_i.kind == SK_CODE || sym_i.kind == SK_RAW);
 
   `JV_ASSERT_HS(sym_hs_a, sym_valid_i, sym_ready_o, sym_i)
-  `JV_ASSERT(code_len_a, !(p2_valid_q && p2_q.kind == SK_CODE) || lk_len_i != '0)
+  `JV_ASSERT(code_len_a, !(p2_valid_q && p2_q.kind == SK_CODE && !dead_q) || lk_len_i != '0)
   `JV_ASSERT(abort_sym_a, !(accept && sym_i.kind == SK_ABORT) || kill)
   `JV_ASSERT(idle_at_begin_a, !frame_begin_i || !busy_o)
   `JV_ASSERT(owed_bound_a, owed_q != 4'hF)
@@ -493,6 +522,8 @@ module jv_pack_bits
       link_row_end_a,
       !(accept && link_i && sym_i.kind == SK_ROW_END) || sym_i.slice_last || sym_i.frame_last)
   `JV_ASSERT(link_abort_a, !abort_i || link_i)
+  `JV_ASSERT_NEVER(dead_jpeg_a, dead_q && !link_i)
+  `JV_ASSERT_NEVER(dead_abort_a, dead_q && abort_q)
 
 `ifndef SYNTHESIS
   // no bit lost: bits into the accumulator equal bytes out plus the open bits

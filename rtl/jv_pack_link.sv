@@ -15,6 +15,10 @@ module jv_pack_link
     input logic [   SET_ID_W-1:0] set_id_i,
     input logic                   room_i,
 
+    // first symbol of the next slice, which names the slice's table set
+    input logic sym_valid_i,
+    input logic sym_dflt_i,
+
     // byte groups of the header and of the slice data
     input logic                         grp_valid_i,
     input logic      [  BS_KW-1:0][7:0] grp_data_i,
@@ -74,14 +78,17 @@ module jv_pack_link
   jv_tuser_t out_tuser;
   jv_tuser_t open_tuser;
   logic [15:0] slice_index;
+  logic [SET_ID_W-1:0] slice_set;
 
   assign pass = link_i && state_q == LK_PASS && grp_valid_i;
   assign ends = pass && grp_last_i;
   assign send_length = state_q == LK_LENGTH && room_i;
   assign send_crc = state_q == LK_CRC && room_i && !crc_busy;
-  assign send_open = state_q == LK_OPEN && room_i;
+  assign send_open = state_q == LK_OPEN && room_i && sym_valid_i;
 
+  // a slice header waits for the slice's first symbol, because the slice keeps its own set
   assign slice_index = 16'(slice_q);
+  assign slice_set = sym_dflt_i ? '0 : set_id_i;
 
   always_comb begin
     open_tuser = '0;
@@ -110,7 +117,7 @@ module jv_pack_link
       out_tuser = tuser_q;
     end else if (send_open) begin
       out_data = {
-        set_id_i,
+        slice_set,
         slice_index[7:0],
         slice_index[15:8],
         frame_num_i[7:0],

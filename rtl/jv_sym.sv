@@ -23,6 +23,8 @@ module jv_sym
     output logic                                 sym_valid_o,
     input  logic                                 sym_ready_i,
     output jv_sym_t                              sym_o,
+    output logic         [MCU_W-1:0]             sym_row_o,
+    output logic                                 sym_dflt_o,
     output logic                                 hist_valid_o,
     input  logic                                 hist_ready_i,
     output jv_table_e                            hist_table_o,
@@ -43,10 +45,16 @@ module jv_sym
   logic commit_slot_q;
   logic load_slot_q;
   logic commit;
+  logic commit_drop;
+  logic slot_commit;
+  logic drop_ready;
   logic load_done;
 
-  assign cs_commit_ready_o = free_q[commit_slot_q];
+  // a dropped MB takes no slot and goes straight to the reader
+  assign commit_drop = cs_commit_i.kind == MCU_DROP;
+  assign cs_commit_ready_o = commit_drop ? drop_ready : free_q[commit_slot_q];
   assign commit = cs_commit_valid_i && cs_commit_ready_o;
+  assign slot_commit = commit && !commit_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,7 +62,7 @@ module jv_sym
       commit_slot_q <= 1'b0;
       load_slot_q <= 1'b0;
     end else begin
-      if (commit) begin
+      if (slot_commit) begin
         free_q[commit_slot_q] <= 1'b0;
         commit_slot_q <= !commit_slot_q;
       end
@@ -66,7 +74,7 @@ module jv_sym
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit) begin
+    if (slot_commit) begin
       info_q[commit_slot_q] <= cs_commit_i;
     end
   end
@@ -124,6 +132,9 @@ module jv_sym
       .mcu_valid_i   (!free_q[load_slot_q]),
       .mcu_i         (info_q[load_slot_q]),
       .mcu_done_o    (load_done),
+      .drop_valid_i  (cs_commit_valid_i && commit_drop),
+      .drop_i        (cs_commit_i),
+      .drop_ready_o  (drop_ready),
       .rd_en_o       (read_en),
       .rd_addr_o     (read_addr),
       .rd_data_i     (slot_data[load_slot_q]),
@@ -156,6 +167,8 @@ module jv_sym
       .sym_valid_o     (sym_valid_o),
       .sym_ready_i     (sym_ready_i),
       .sym_o           (sym_o),
+      .sym_row_o       (sym_row_o),
+      .sym_dflt_o      (sym_dflt_o),
       .hist_valid_o    (hist_valid_o),
       .hist_ready_i    (hist_ready_i),
       .hist_table_o    (hist_table_o),
@@ -180,10 +193,11 @@ module jv_sym
   // checks
   `JV_ASSERT_HS(commit_hs_a, cs_commit_valid_i, cs_commit_ready_o, cs_commit_i)
   `JV_ASSERT_NEVER(write_busy_a, cs_wr_en_i && !free_q[cs_wr_slot_i])
-  `JV_ASSERT_NEVER(commit_order_a, cs_commit_valid_i && cs_commit_i.slot != commit_slot_q)
-  `JV_ASSERT_NEVER(commit_busy_a, commit && !free_q[cs_commit_i.slot])
+  `JV_ASSERT_NEVER(commit_order_a,
+                   cs_commit_valid_i && !commit_drop && cs_commit_i.slot != commit_slot_q)
+  `JV_ASSERT_NEVER(commit_busy_a, slot_commit && !free_q[cs_commit_i.slot])
   `JV_ASSERT_NEVER(pending_underflow_a, mcu_end && pending_q == '0 && !commit)
-  `JV_ASSERT(pending_bound_a, pending_q <= PENDING_W'(4))
+  `JV_ASSERT(pending_bound_a, pending_q <= PENDING_W'(5))
   `JV_ASSERT_NEVER(begin_busy_a, frame_begin_i && pending_q != '0)
   `JV_ASSERT_KNOWN(sym_valid_known_a, sym_valid_o)
   `JV_ASSERT_KNOWN(free_known_a, cs_free_o)

@@ -14,6 +14,12 @@ module jv_sym_load
     input  jv_mcu_info_t                            mcu_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                    mcu_done_o,
+    input  logic                                    drop_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // a dropped MB needs only its position flags
+    input  jv_mcu_info_t                            drop_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                    drop_ready_o,
     output logic                                    rd_en_o,
     output logic           [BLK_W+2:0]              rd_addr_o,
     input  logic           [      7:0][ COEF_W-1:0] rd_data_i,
@@ -42,6 +48,8 @@ module jv_sym_load
   logic last_in_row_q;
   logic last_in_slice_q;
   logic last_in_frame_q;
+  logic [MCU_W-1:0] mcu_y_q;
+  logic dflt_set_q;
   logic [BLK_W-1:0] block_q;
   logic [2:0] u_q;
   logic entry_q;
@@ -54,6 +62,7 @@ module jv_sym_load
   logic block_last_u;
   logic issue;
   logic issue_last;
+  logic issue_drop;
 
   // a skip MB is its side symbols alone, carried by one empty block
   assign skip = link_i && kind_q != MCU_ABORT && side_q.mb_type == MB_SKIP;
@@ -64,6 +73,10 @@ module jv_sym_load
   assign issue = state_q == L_READ && (u_q != '0 || !entry_full_i[entry_q]);
   assign issue_last = issue && block_last_u && block_q == last_block;
 
+  // a dropped MB holds no slot and becomes one empty block, taken only while no slot waits
+  assign drop_ready_o = state_q == L_IDLE && !mcu_valid_i && !entry_full_i[entry_q];
+  assign issue_drop = drop_valid_i && drop_ready_o;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= L_IDLE;
@@ -71,6 +84,9 @@ module jv_sym_load
       u_q <= '0;
       entry_q <= 1'b0;
     end else begin
+      if (issue_drop) begin
+        entry_q <= !entry_q;
+      end
       unique case (state_q)
         L_IDLE: begin
           if (mcu_valid_i) begin
@@ -128,6 +144,8 @@ module jv_sym_load
       last_in_row_q <= link_i ? mcu_i.last_in_slice : mcu_i.last_in_row;
       last_in_slice_q <= mcu_i.last_in_slice;
       last_in_frame_q <= mcu_i.last_in_frame;
+      mcu_y_q <= mcu_i.mcu_y;
+      dflt_set_q <= mcu_i.dflt_set;
       side_q <= side;
       side_last_q <= side_last;
     end
@@ -152,13 +170,36 @@ module jv_sym_load
       data_valid_q <= 1'b0;
       data_mcu_last_q <= 1'b0;
     end else begin
-      data_valid_q <= issue;
+      data_valid_q <= issue || issue_drop;
       data_mcu_last_q <= issue_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (issue_drop) begin
+      data_first_q <= 1'b1;
+      data_last_q <= 1'b1;
+      data_entry_q <= entry_q;
+      data_u_q <= '0;
+      data_no_data_q <= 1'b1;
+      data_comp_q <= COMP_Y;
+      data_meta_q <= '{
+          frame_abort: 1'b0,
+          drop: 1'b1,
+          mcu_y: drop_i.mcu_y,
+          dflt_set: drop_i.dflt_set,
+          chroma: 1'b0,
+          dc_only: 1'b1,
+          last_block: 1'b1,
+          last_in_row: drop_i.last_in_slice,
+          last_in_slice: drop_i.last_in_slice,
+          last_in_frame: drop_i.last_in_frame,
+          side_first: 1'b0,
+          side_only: 1'b0,
+          side_last: '0,
+          side: '0
+      };
+    end else if (issue) begin
       data_first_q <= u_q == '0;
       data_last_q <= block_last_u;
       data_entry_q <= entry_q;
@@ -167,6 +208,9 @@ module jv_sym_load
       data_comp_q <= block_comp(chroma_i, block_q);
       data_meta_q <= '{
           frame_abort: kind_q == MCU_ABORT,
+          drop: 1'b0,
+          mcu_y: mcu_y_q,
+          dflt_set: dflt_set_q,
           chroma: block_is_chroma(chroma_i, block_q),
           dc_only: dc_only,
           last_block: block_q == last_block,
@@ -233,5 +277,8 @@ module jv_sym_load
   `JV_ASSERT_NEVER(entry_overwrite_a, wr_valid_o && entry_full_i[wr_entry_o])
   `JV_ASSERT_NEVER(done_state_a, mcu_done_o && state_q != L_DRAIN)
   `JV_ASSERT(address_range_a, !rd_en_o || block_q < blocks_per_mcu(chroma_i))
+  `JV_ASSERT_NEVER(drop_kind_a, drop_valid_i && drop_i.kind != MCU_DROP)
+  `JV_ASSERT_NEVER(drop_link_a, drop_valid_i && !link_i)
+  `JV_ASSERT_NEVER(slot_drop_a, mcu_valid_i && state_q == L_IDLE && mcu_i.kind == MCU_DROP)
 
 endmodule

@@ -104,6 +104,9 @@ package jv_sym_pkg;
   // one block handed from the slot reader to the scanner
   typedef struct packed {
     logic                  frame_abort;
+    logic                  drop;
+    logic [MCU_W-1:0]      mcu_y;
+    logic                  dflt_set;
     logic                  chroma;
     logic                  dc_only;
     logic                  last_block;

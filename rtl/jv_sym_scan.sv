@@ -18,6 +18,8 @@ module jv_sym_scan
     output logic                                    sym_valid_o,
     input  logic                                    sym_ready_i,
     output jv_sym_t                                 sym_o,
+    output logic           [MCU_W-1:0]              sym_row_o,
+    output logic                                    sym_dflt_o,
     output logic                                    hist_valid_o,
     input  logic                                    hist_ready_i,
     output jv_table_e                               hist_table_o,
@@ -100,6 +102,8 @@ module jv_sym_scan
   logic [POS_W-1:0] pos_q;
   logic row_slice_last_q;
   logic row_frame_last_q;
+  logic [MCU_W-1:0] row_y_q;
+  logic row_dflt_q;
   logic end_pending_q;
   logic [SIDE_IDX_W-1:0] side_q;
   logic side_done_q;
@@ -107,6 +111,8 @@ module jv_sym_scan
   // output registers
   logic sym_valid_q;
   jv_sym_t sym_q;
+  logic [MCU_W-1:0] sym_row_q;
+  logic sym_dflt_q;
   logic mcu_end_q;
   logic hist_valid_q;
   jv_table_e hist_table_q;
@@ -160,6 +166,13 @@ module jv_sym_scan
             symbol.slice_last = 1'b1;
             symbol.frame_last = 1'b1;
             emit = sym_room;
+          end else if (meta.drop) begin
+            // a dropped MB passes as an item of no bits that carries its flags
+            symbol.kind = SK_RAW;
+            symbol.table_id = TBL_DC_LUMA;
+            symbol.mcu_last = meta.last_block;
+            emit = sym_room;
+            block_end = 1'b1;
           end else if (side_now) begin
             symbol = side_symbol(meta.side, side_q);
             emit = sym_room && hist_room;
@@ -213,6 +226,8 @@ module jv_sym_scan
       pos_q <= '0;
       row_slice_last_q <= 1'b0;
       row_frame_last_q <= 1'b0;
+      row_y_q <= '0;
+      row_dflt_q <= 1'b0;
       side_q <= '0;
       side_done_q <= 1'b0;
     end else if (emit) begin
@@ -221,7 +236,7 @@ module jv_sym_scan
           if (side_now) begin
             side_q <= side_end ? '0 : side_q + 1'b1;
             side_done_q <= side_end && !meta.side_only;
-          end else if (!meta.frame_abort) begin
+          end else if (!meta.frame_abort && !meta.drop) begin
             phase_q <= PH_AC;
             left_q <= meta.dc_only ? '0 : nonzero;
             pos_q <= '0;
@@ -242,6 +257,8 @@ module jv_sym_scan
         phase_q <= meta.last_block && meta.last_in_row ? PH_ROW_END : PH_DC;
         row_slice_last_q <= meta.last_in_slice;
         row_frame_last_q <= meta.last_in_frame;
+        row_y_q <= meta.mcu_y;
+        row_dflt_q <= meta.dflt_set;
       end
       if (release_entry) begin
         read_entry_q <= !read_entry_q;
@@ -285,6 +302,8 @@ module jv_sym_scan
   always_ff @(posedge clk_i) begin
     if (emit) begin
       sym_q <= symbol;
+      sym_row_q <= phase_q == PH_ROW_END ? row_y_q : meta.mcu_y;
+      sym_dflt_q <= phase_q == PH_ROW_END ? row_dflt_q : meta.dflt_set;
       mcu_end_q <= mcu_end;
     end
     if (emit_code) begin
@@ -295,6 +314,8 @@ module jv_sym_scan
 
   assign sym_valid_o = sym_valid_q;
   assign sym_o = sym_q;
+  assign sym_row_o = sym_row_q;
+  assign sym_dflt_o = sym_dflt_q;
   assign hist_valid_o = hist_valid_q;
   assign hist_table_o = hist_table_q;
   assign hist_symbol_o = hist_symbol_q;
@@ -302,7 +323,7 @@ module jv_sym_scan
   assign mcu_end_o = sym_valid_q && sym_ready_i && mcu_end_q;
 
   // checks
-  `JV_ASSERT_HS(sym_hs_a, sym_valid_o, sym_ready_i, sym_o)
+  `JV_ASSERT_HS(sym_hs_a, sym_valid_o, sym_ready_i, {sym_o, sym_row_o, sym_dflt_o})
   `JV_ASSERT_HS(hist_hs_a, hist_valid_o, hist_ready_i, {hist_table_o, hist_symbol_o})
   `JV_ASSERT_NEVER(entry_overwrite_a, wr_valid_i && full_q[wr_entry_i])
   `JV_ASSERT_NEVER(entry_unread_a,

@@ -3,12 +3,19 @@
 It covers the frame-header packet ("Frame-header segments"), the slice packets with 0xFF stuffing,
 padding with ones and restart markers ("Bitstream packets"), the data bit count D ("Rate guard")
 and the end of a frame after a parity error ("Errors"), and the link mode's frame-header and slice
-packets with their CRC-32 ("Link mode", sections "Packets" and "Errors in the link mode").
+packets with their CRC-32 ("Link mode", sections "Packets" and "Errors in the link mode"). The bytes
+of a link slice come from the encoder model's slice packer.
 """
 
 import heapq
+import sys
 import zlib
 from dataclasses import dataclass
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from jv_model.link import LinkPacker  # noqa: E402
 
 # symbol kinds and tables as in the unit interface manual
 SK_CODE = 0
@@ -59,6 +66,10 @@ class Sym:
     mcu_last: bool = False
     slice_last: bool = False
     frame_last: bool = False
+    # MB row and table set of the slice beside the symbol, and a look-up that fails parity
+    row: int = 0
+    dflt: bool = False
+    perr: bool = False
 
     def terminates(self):
         return self.kind == SK_ABORT or (self.kind == SK_ROW_END and self.frame_last)
@@ -200,6 +211,9 @@ class FrameResult:
         self.packets = []
         self.data_bits = []
         self.aborted = False
+        # link slices ended by a parity error as (slice, first row, last row), and their look-ups
+        self.lost = []
+        self.lookups = 0
 
 
 def pack_frame(symbols, table_set, frame, abort_at=None):
@@ -411,50 +425,53 @@ def link_header_bytes(frame, width, height, rows, qt_tables, set_id, lengths):
     return with_crc(out)
 
 
-def pack_link_frame(symbols, table_set, frame, set_id, abort_at=None):
+def pack_link_frame(symbols, table_set, default_set, frame, set_id):
     """Slice packets of one link frame: MB bits MSB first without stuffing, ones padding, length, CRC.
 
-    abort_at is the position in symbols of the SK_CODE symbol whose look-up fails parity.
+    A slice uses the default set and identifier 0 when its first symbol carries the flag. A look-up
+    marked perr fails parity, which drops that symbol and the rest of the slice's bits, closes the
+    slice as usual and reports the slice's rows. A dropped MB is an item of no bits, so a slice of
+    dropped MBs alone leaves with length 0.
     """
     result = FrameResult()
     slice_index = 0
-    bits = []
+    packer = LinkPacker()
     data_bits = 0
+    first = None
+    dead = False
 
-    def close():
-        nonlocal bits, slice_index, data_bits
-        if len(bits) % 8:
-            bits.extend([1] * (8 - len(bits) % 8))
-        body = bytes(int("".join(str(b) for b in bits[i:i + 8]), 2) for i in range(0, len(bits), 8))
-        head = b"\x4A\x56\x01" + frame.to_bytes(2, "big") + slice_index.to_bytes(2, "big") + bytes([set_id])
-        packet = with_crc(head + body + len(body).to_bytes(4, "big"))
-        result.packets.append((tuser(PKT_LINK_SLICE, frame, slice_index), packet))
-        slice_index += 1
-        bits = []
-        data_bits = 0
-
-    for position, sym in enumerate(symbols):
+    for sym in symbols:
         if sym.kind == SK_ABORT:
-            raise ValueError("SK_ABORT in a stream without a parity error")
+            raise ValueError("SK_ABORT in a link stream without a header parity error")
+        if first is None:
+            first = sym
+        codes = default_set.codes if first.dflt else table_set.codes
         if sym.kind == SK_ROW_END:
             assert sym.slice_last or sym.frame_last, "a link row end closes a slice"
-            close()
+            packet = packer.close(frame, slice_index, 0 if first.dflt else set_id)
+            result.packets.append((tuser(PKT_LINK_SLICE, frame, slice_index), packet))
+            if dead:
+                result.lost.append((slice_index, first.row, sym.row))
+            slice_index += 1
+            packer = LinkPacker()
+            data_bits = 0
+            first = None
+            dead = False
             if sym.frame_last:
                 break
             continue
-        if position == abort_at:
-            assert sym.kind == SK_CODE
-            close()
-            result.aborted = True
-            break
-        value, length = 0, 0
-        if sym.kind == SK_CODE:
-            value, length = table_set.codes[sym.table][sym.symbol]
-        value = (value << sym.extra_len) | (sym.extra & ((1 << sym.extra_len) - 1))
-        length += sym.extra_len
-        if length:
-            bits.extend(int(c) for c in format(value, f"0{length}b"))
-        data_bits += length
+        if sym.kind == SK_CODE and not dead:
+            result.lookups += 1
+            if sym.perr and not first.dflt:
+                dead = True
+        if not dead:
+            value, length = 0, 0
+            if sym.kind == SK_CODE:
+                value, length = codes[sym.table][sym.symbol]
+            value = (value << sym.extra_len) | (sym.extra & ((1 << sym.extra_len) - 1))
+            length += sym.extra_len
+            packer.put(value, length)
+            data_bits += length
         if sym.mcu_last:
             result.data_bits.append(data_bits)
     return result

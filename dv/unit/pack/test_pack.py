@@ -115,8 +115,9 @@ class Frame:
 
     def __init__(self, number, chroma, width, height, table_set, qt, symbols, reject=False,
                  abort_lookup=None, abort_tail=0, abort_delay=0, link=False, rows_per_slice=1,
-                 set_id=0, set_changed=False, header_abort=None):
+                 set_id=0, set_changed=False, header_abort=None, default_set=None):
         self.link = link
+        self.default_set = default_set
         self.rows_per_slice = rows_per_slice
         self.set_id = set_id
         self.set_changed = set_changed
@@ -158,8 +159,7 @@ class Frame:
             result = ref.FrameResult()
             result.aborted = True
             return packets, result
-        result = ref.pack_link_frame(self.symbols, self.table_set, self.number, self.set_id,
-                                     self.abort_position())
+        result = ref.pack_link_frame(self.symbols, self.table_set, self.default_set, self.number, self.set_id)
         return packets + result.packets, result
 
     def header_lookups(self):
@@ -200,7 +200,8 @@ class PackBench:
         self.held_beat = None
         self.events = {"abort": [], "parity": [], "frame_done": [], "ev_frame_done": [],
                        "hdr_done_rise": [], "mcu_done": [], "slice_bytes": [], "accept": [],
-                       "term_accept": [], "last_beat": [], "qt_reads": 0, "dht_reads": 0, "mcus_sent": 0}
+                       "term_accept": [], "last_beat": [], "lost": [], "qt_reads": 0, "dht_reads": 0,
+                       "mcus_sent": 0}
         self.hdr_done_prev = 0
 
     async def start(self):
@@ -220,6 +221,8 @@ class PackBench:
         dut.verdict_reject_i.value = rng.getrandbits(1)
         dut.sym_valid_i.value = 0
         dut.sym_i.value = rng.getrandbits(SYM_BITS)
+        dut.sym_row_i.value = rng.getrandbits(10)
+        dut.sym_dflt_i.value = rng.getrandbits(1)
         dut.lk_code_i.value = rng.getrandbits(16)
         dut.lk_len_i.value = rng.getrandbits(5)
         dut.lk_perr_i.value = 0
@@ -280,9 +283,13 @@ class PackBench:
         if self.current is None:
             dut.sym_valid_i.value = 0
             dut.sym_i.value = rng.getrandbits(SYM_BITS)
+            dut.sym_row_i.value = rng.getrandbits(10)
+            dut.sym_dflt_i.value = rng.getrandbits(1)
         else:
             dut.sym_valid_i.value = 1
             dut.sym_i.value = pack_fields(SYM_FIELDS, vars(self.current))
+            dut.sym_row_i.value = self.current.row
+            dut.sym_dflt_i.value = int(self.current.dflt)
 
         dut.bs_tready_i.value = int(rng.random() < self.ready_p)
         dut.set_id_i.value = self.set_id
@@ -339,6 +346,9 @@ class PackBench:
             self.cut_after_abort()
         if int(dut.ev_parity_o.value):
             self.events["parity"].append(self.cycle)
+        lost = int(dut.lost_o.value)
+        if lost >> 20:
+            self.events["lost"].append((self.cycle, (lost >> 10) & 0x3FF, lost & 0x3FF))
         if int(dut.frame_done_o.value):
             self.events["frame_done"].append(self.cycle)
         if int(dut.ev_frame_done_o.value):
@@ -359,10 +369,18 @@ class PackBench:
             return
         table = int(dut.lk_table_o.value)
         symbol = int(dut.lk_symbol_o.value)
-        assert table < len(self.table_set.codes), f"look-up of table {table}"
-        assert symbol in self.table_set.codes[table], f"look-up of symbol {symbol:#x} not in table {table}"
-        code, length = self.table_set.codes[table][symbol]
+        dflt = int(dut.lk_dflt_o.value)
+        # a look-up of slice data goes with the symbol taken in the same cycle, one of the header with none
+        accepting = self.current is not None and int(dut.sym_ready_o.value)
+        want_dflt = accepting and self.frame.link and self.current.dflt
+        assert dflt == int(want_dflt), f"cycle {self.cycle}: lk_dflt_o {dflt}, expected {int(want_dflt)}"
+        table_set = self.frame.default_set if dflt else self.table_set
+        assert table < len(table_set.codes), f"look-up of table {table}"
+        assert symbol in table_set.codes[table], f"look-up of symbol {symbol:#x} not in table {table}"
+        code, length = table_set.codes[table][symbol]
         perr = self.perr_lookup is not None and self.lookups == self.perr_lookup
+        # the default set is a constant table and never fails parity
+        perr = perr or (accepting and self.current.perr and not dflt)
         self.lookups += 1
         self.lk_pipe.append((code, length, perr))
 
@@ -496,9 +514,11 @@ class PackBench:
             sent = events["mcus_sent"]
             assert len(reports) == sent, f"{label}: {len(reports)} MCU reports for {sent} MCUs sent"
             reports = reports[:len(result.data_bits)]
+        first = next((i for i, (a, b) in enumerate(zip(reports, result.data_bits)) if a != b),
+                     min(len(reports), len(result.data_bits)))
         assert reports == result.data_bits, (
-            f"{label}: D reports {events['mcu_done'][:8]}..., expected {result.data_bits[:8]}... "
-            f"({len(events['mcu_done'])} vs {len(result.data_bits)})")
+            f"{label}: D reports from MCU {first} {reports[first:first + 4]}, expected "
+            f"{result.data_bits[first:first + 4]} ({len(reports)} vs {len(result.data_bits)} reports)")
         assert events["slice_bytes"] == [len(data) for _, data in expected[1:]], (
             f"{label}: slice bytes {events['slice_bytes']}")
         assert len(events["frame_done"]) == 1, f"{label}: frame_done_o pulses {events['frame_done']}"
@@ -516,12 +536,19 @@ class PackBench:
             # symbols taken in the two cycles before a parity error is seen may still be looked up
             if frame.header_abort is not None:
                 low = high = frame.header_lookups()
-            elif result.aborted:
-                low = frame.header_lookups() + frame.abort_lookup + 1
-                high = low + 2
             else:
-                low = high = frame.header_lookups() + sum(1 for sym in frame.symbols if sym.kind == ref.SK_CODE)
+                low = frame.header_lookups() + result.lookups
+                high = low + 2 * len(result.lost)
             assert low <= self.lookups <= high, f"{label}: {self.lookups} look-ups, expected {low} to {high}"
+            lost = [(first, last) for _, first, last in events["lost"]]
+            assert lost == [(first, last) for _, first, last in result.lost], (
+                f"{label}: lost_o rows {lost}, expected {[(f, l) for _, f, l in result.lost]}")
+            ends = [i for i, sym in enumerate(frame.symbols) if sym.kind == ref.SK_ROW_END]
+            for (cycle, _, _), (index, _, _) in zip(events["lost"], result.lost):
+                taken = events["accept"][ends[index]]
+                assert cycle == taken + 3, f"{label}: lost_o of slice {index} at {cycle}, row end taken at {taken}"
+                assert cycle < events["last_beat"][1 + index], (
+                    f"{label}: lost_o of slice {index} at {cycle}, after its last beat")
         if result.aborted:
             assert len(events["abort"]) == 1 and events["parity"] == events["abort"], (
                 f"{label}: abort_o {events['abort']} ev_parity_o {events['parity']}")
@@ -532,7 +559,9 @@ class PackBench:
             assert later < done <= later + 4, (
                 f"{label}: frame_done_o at {done}, terminator at {term[0]}, EOI at {eoi_cycle}")
         else:
-            assert not events["abort"] and not events["parity"], f"{label}: abort without parity error"
+            assert not events["abort"], f"{label}: abort_o {events['abort']}"
+            assert len(events["parity"]) == len(result.lost), (
+                f"{label}: ev_parity_o {events['parity']} for {len(result.lost)} slices with a parity error")
             assert events["ev_frame_done"] == events["frame_done"], f"{label}: ev_frame_done_o mismatch"
         return result
 
@@ -843,30 +872,52 @@ async def test_reset_mid_frame(dut):
         bench.check_frame(follow, events)
 
 
-def link_symbols(rng, table_set, rows, columns, rows_per_slice, max_syms=12, raw=0.05):
-    """Random MB symbols, each MB led by a side symbol, with a row end after the last MB of every slice."""
+def link_symbols(rng, table_set, rows, columns, rows_per_slice, max_syms=12, raw=0.05, dflt=0.0, drops=0.0,
+                 perr=0.0):
+    """Random MB symbols, each MB led by a side symbol, with a row end after the last MB of every slice.
+
+    A slice uses the default set with probability dflt. With probability drops it ends early at a random
+    MB, from where its MBs are dropped (one item of no bits each), and with probability perr a look-up of
+    one of its symbols, or now and then of two, fails parity unless the slice uses the default set.
+    """
     symbols = []
-    for row in range(rows):
-        for _ in range(columns):
-            count = rng.randint(1, max_syms)
-            for index in range(count):
-                if index == 0:
-                    table = ref.TABLE_SIDE
-                elif rng.random() < raw:
-                    sym = ref.Sym(ref.SK_RAW, extra=rng.getrandbits(16), extra_len=rng.randint(0, 16))
+    for first_row in range(0, rows, rows_per_slice):
+        slice_rows = range(first_row, min(first_row + rows_per_slice, rows))
+        slice_dflt = rng.random() < dflt
+        end = rng.randrange(len(slice_rows) * columns) if rng.random() < drops else None
+        start = len(symbols)
+        position = 0
+        for row in slice_rows:
+            for _ in range(columns):
+                if end is not None and position >= end:
+                    symbols.append(ref.Sym(ref.SK_RAW, mcu_last=True, row=row, dflt=slice_dflt))
+                    position += 1
+                    continue
+                position += 1
+                count = rng.randint(1, max_syms)
+                for index in range(count):
+                    if index == 0:
+                        table = ref.TABLE_SIDE
+                    elif rng.random() < raw:
+                        sym = ref.Sym(ref.SK_RAW, extra=rng.getrandbits(16), extra_len=rng.randint(0, 16))
+                        sym.mcu_last = index == count - 1
+                        sym.row, sym.dflt = row, slice_dflt
+                        symbols.append(sym)
+                        continue
+                    else:
+                        table = rng.randrange(5)
+                    symbol = rng.choice(table_set.symbols(table))
+                    length = rng.choice([0, 0, rng.randint(0, 11), 16])
+                    sym = ref.Sym(ref.SK_CODE, table, symbol, rng.getrandbits(16), length, row=row, dflt=slice_dflt)
                     sym.mcu_last = index == count - 1
                     symbols.append(sym)
-                    continue
-                else:
-                    table = rng.randrange(5)
-                symbol = rng.choice(table_set.symbols(table))
-                length = rng.choice([0, 0, rng.randint(0, 11), 16])
-                sym = ref.Sym(ref.SK_CODE, table, symbol, rng.getrandbits(16), length)
-                sym.mcu_last = index == count - 1
-                symbols.append(sym)
-        last_row = row == rows - 1
-        if (row + 1) % rows_per_slice == 0 or last_row:
-            symbols.append(ref.Sym(ref.SK_ROW_END, slice_last=True, frame_last=last_row))
+        codes = [sym for sym in symbols[start:] if sym.kind == ref.SK_CODE]
+        if codes and rng.random() < perr:
+            for sym in rng.sample(codes, min(len(codes), 1 if rng.random() < 0.7 else 2)):
+                sym.perr = True
+        last_row = slice_rows[-1] == rows - 1
+        symbols.append(ref.Sym(ref.SK_ROW_END, slice_last=True, frame_last=last_row, row=slice_rows[-1],
+                               dflt=slice_dflt))
     return symbols
 
 
@@ -878,9 +929,10 @@ def link_frame(rng, number, table_set, set_id, max_columns=5, max_rows=4, rows_p
     rows = (height + 15) // 16
     if rows_per_slice is None:
         rows_per_slice = rng.randint(1, rows + 1)
-    symbols = link_symbols(rng, table_set, rows, columns, rows_per_slice, options.pop("max_syms", 12))
+    shape = {name: options.pop(name) for name in ("max_syms", "dflt", "drops", "perr") if name in options}
+    symbols = link_symbols(rng, table_set, rows, columns, rows_per_slice, **shape)
     return Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols, link=True,
-                 rows_per_slice=rows_per_slice, set_id=set_id, **options)
+                 rows_per_slice=rows_per_slice, set_id=set_id, default_set=link_default_set(), **options)
 
 
 @cocotb.test()
@@ -962,36 +1014,126 @@ async def test_link_throughput(dut):
 
 
 @cocotb.test()
-async def test_link_parity_abort(dut):
-    """Parity errors in link frames: mid-slice, at a slice start, on the last symbol and in the header."""
+async def test_link_parity_slices(dut):
+    """Parity errors on MB data end only their slice, at a slice start, mid-slice and on the last symbol.
+
+    A parity error while the header reads the code lengths still ends the frame after the header.
+    """
     bench, rng = await begin(dut, 11)
     start_watchdog(dut.clk_i, 800000)
     table_set = link_random_set(rng)
-    for case in range(9):
+    placed = {"first": 0, "last": 0, "twice": 0, "next_slice": 0}
+    for case in range(12):
         frame = link_frame(rng, 40 + case, table_set, 3, 4, 4, max_syms=8, set_changed=case in (0, 6),
-                           abort_tail=rng.choice((0, 1, 3, 20, 1000)),
-                           abort_delay=300 if case == 4 else 0)
-        codes = [i for i, sym in enumerate(frame.symbols) if sym.kind == ref.SK_CODE]
-        if case == 0:
-            frame.abort_lookup = 0
-        elif case == 1:
-            boundary = next((i for i, sym in enumerate(frame.symbols) if sym.kind == ref.SK_ROW_END), 0)
-            frame.abort_lookup = codes.index(next((p for p in codes if p > boundary), codes[-1]))
-        elif case == 2:
-            frame.abort_lookup = len(codes) - 1
+                           perr=1.0 if case == 4 else 0.5, rows_per_slice=1 if case in (4, 5) else None,
+                           exact=case == 4,
+                           drops=0.3 if case >= 8 else 0.0, dflt=0.3 if case >= 10 else 0.0)
+        slices = split_slices(frame.symbols)
+        if case < 4:
+            # one slice, with its failing symbol at the slice start, at the end or twice
+            for sym in frame.symbols:
+                sym.perr = False
+            chosen = rng.choice(slices)
+            codes = [sym for sym in chosen if sym.kind == ref.SK_CODE and not sym.dflt]
+            if case == 0:
+                codes[0].perr = True
+            elif case == 1:
+                codes[-1].perr = True
+            elif case == 2:
+                for sym in codes[:2]:
+                    sym.perr = True
+            else:
+                codes[rng.randrange(len(codes))].perr = True
         elif case == 6:
+            for sym in frame.symbols:
+                sym.perr = False
             frame.header_abort = rng.randrange(len(ref.LENGTH_ORDER))
-        else:
-            frame.abort_lookup = rng.randrange(len(codes))
+        for index, part in enumerate(slices):
+            codes = [sym for sym in part if sym.kind == ref.SK_CODE]
+            failing = [sym.perr for sym in codes]
+            if failing and failing[0]:
+                placed["first"] += 1
+            if failing and failing[-1]:
+                placed["last"] += 1
+            if sum(failing) > 1:
+                placed["twice"] += 1
+            if any(failing) and index + 1 < len(slices) and any(sym.perr for sym in slices[index + 1]):
+                placed["next_slice"] += 1
         bench.gap = rng.choice((0.0, 0.2))
         bench.ready_p = rng.choice((1.0, 0.4))
         events = await bench.run_frame(frame)
-        bench.check_frame(frame, events)
-        assert frame.expected()[1].aborted
-        dut._log.info("link abort case %d: %d packets", case, len(bench.packets))
+        result = bench.check_frame(frame, events)
+        if frame.header_abort is None:
+            assert not result.aborted
+        dut._log.info("link parity case %d: %d packets, %d slices lost", case, len(bench.packets),
+                      len(result.lost))
         follow = link_frame(rng, 60 + case, table_set, 3, 2, 2, max_syms=4)
         events = await bench.run_frame(follow)
         bench.check_frame(follow, events)
+    dut._log.info("failing look-ups placed %s", placed)
+    assert all(placed.values()), f"a parity case never came up: {placed}"
+
+
+def split_slices(symbols):
+    parts = [[]]
+    for sym in symbols:
+        parts[-1].append(sym)
+        if sym.kind == ref.SK_ROW_END:
+            parts.append([])
+    return parts[:-1]
+
+
+@cocotb.test()
+async def test_link_dropped_slices(dut):
+    """Slices that end early and slices of dropped MBs alone, which leave as empty slice packets."""
+    bench, rng = await begin(dut, 13)
+    start_watchdog(dut.clk_i, 800000)
+    table_set = link_random_set(rng)
+    seen = {"empty": 0, "tail": 0, "frame_empty": 0}
+    for case in range(10):
+        frame = link_frame(rng, 200 + case, table_set, 9, 5, 5, max_syms=6, drops=0.6, dflt=0.3)
+        if case == 0:
+            # a frame whose every MB is dropped
+            frame.symbols = [sym if sym.kind == ref.SK_ROW_END else
+                             ref.Sym(ref.SK_RAW, mcu_last=True, row=sym.row, dflt=sym.dflt)
+                             for sym in frame.symbols if sym.mcu_last or sym.kind == ref.SK_ROW_END]
+            seen["frame_empty"] += 1
+        bench.gap = rng.choice((0.0, 0.2, 0.5))
+        bench.ready_p = rng.choice((1.0, 0.7, 0.3))
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        for user, data in bench.packets[1:]:
+            length = int.from_bytes(data[-8:-4], "big")
+            assert length == len(data) - 16, f"frame {frame.number}: length field {length} of {len(data)} bytes"
+            seen["empty"] += int(length == 0)
+        for part in split_slices(frame.symbols):
+            seen["tail"] += int(any(sym.kind == ref.SK_CODE for sym in part) and part[-2].kind == ref.SK_RAW
+                                and part[-2].extra_len == 0 and part[-2].mcu_last)
+    dut._log.info("empty slice packets %d, slices ending on dropped MBs %d", seen["empty"], seen["tail"])
+    assert all(seen.values()), f"a drop case never came up: {seen}"
+
+
+@cocotb.test()
+async def test_link_slice_sets(dut):
+    """Slices on the default set next to slices on the current set name their set and look up in it."""
+    bench, rng = await begin(dut, 14)
+    start_watchdog(dut.clk_i, 800000)
+    table_set = link_random_set(rng)
+    counts = [0, 0]
+    for case in range(6):
+        set_id = (17, 255, 1)[case % 3]
+        frame = link_frame(rng, 300 + case, table_set, set_id, 4, 5, max_syms=8, dflt=0.5,
+                           perr=0.3 if case % 2 else 0.0, rows_per_slice=rng.randint(1, 2))
+        bench.gap = rng.choice((0.0, 0.3))
+        bench.ready_p = rng.choice((1.0, 0.5))
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        for part, (_, data) in zip(split_slices(frame.symbols), bench.packets[1:]):
+            want = 0 if part[0].dflt else set_id
+            assert data[7] == want, f"frame {frame.number}: slice set {data[7]}, expected {want}"
+            counts[int(part[0].dflt)] += 1
+    dut._log.info("slices on the current set %d, on the default set %d", *counts)
+    assert all(counts), f"a set never came up: {counts}"
 
 
 @cocotb.test()

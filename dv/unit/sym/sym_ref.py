@@ -1,8 +1,8 @@
 """Reference symbol stream for the jv_sym testbench, written from the specification.
 
 It follows sections "Symbols" (JPEG MCUs with DC differences, fill and fallback MCUs, row ends) and
-"Link mode" (sections "Residual coding" and "Macroblock syntax"), with the symbol flags of the unit
-interface manual.
+"Link mode" (sections "Residual coding", "Macroblock syntax" and "Errors in the link mode"), with the
+symbol flags of the unit interface manual, where a dropped MB is one item of no bits.
 """
 
 from dataclasses import dataclass, field
@@ -10,11 +10,13 @@ from dataclasses import dataclass, field
 SK_CODE = 0
 SK_ROW_END = 1
 SK_ABORT = 2
+SK_RAW = 3
 
 MCU_CODED = 0
 MCU_FALLBACK = 1
 MCU_FILL = 2
 MCU_ABORT = 3
+MCU_DROP = 4
 
 MB_SKIP = 0
 MB_INTER = 1
@@ -56,6 +58,9 @@ class Sym:
     mcu_last: bool = False
     slice_last: bool = False
     frame_last: bool = False
+    # MB row and table set of the slice, carried beside the symbol
+    row: int = 0
+    dflt: bool = False
 
 
 @dataclass
@@ -70,6 +75,9 @@ class Mcu:
     mvd_x: int = 0
     mvd_y: int = 0
     modes: tuple = (0, 0, 0, 0)
+    mcu_y: int = 0
+    dflt_set: bool = False
+    first_in_slice: bool = False
 
 
 def category(value):
@@ -136,8 +144,14 @@ def link_symbols(mcus):
     out = []
     for mcu in mcus:
         if mcu.kind == MCU_ABORT:
-            out.append(Sym(SK_ABORT, slice_last=True, frame_last=True))
+            out.append(Sym(SK_ABORT, slice_last=True, frame_last=True, row=mcu.mcu_y, dflt=mcu.dflt_set))
             break
+        if mcu.kind == MCU_DROP:
+            out.append(Sym(SK_RAW, mcu_last=True, row=mcu.mcu_y, dflt=mcu.dflt_set))
+            if mcu.last_in_slice:
+                out.append(Sym(SK_ROW_END, slice_last=True, frame_last=mcu.last_in_frame, row=mcu.mcu_y,
+                               dflt=mcu.dflt_set))
+            continue
         mb_type = mcu.mb_type if mcu.kind == MCU_CODED else MB_FALLBACK
         syms = [Sym(SK_CODE, TABLE_SIDE, mb_type)]
         if mb_type == MB_INTER:
@@ -150,7 +164,11 @@ def link_symbols(mcus):
                 block = [0] * 64 if mcu.kind == MCU_FILL else mcu.blocks[index]
                 syms += block_symbols(block, block[0], dc_table, ac_table, mb_type == MB_FALLBACK)
         syms[-1].mcu_last = True
+        for sym in syms:
+            sym.row = mcu.mcu_y
+            sym.dflt = mcu.dflt_set
         out += syms
         if mcu.last_in_slice:
-            out.append(Sym(SK_ROW_END, slice_last=True, frame_last=mcu.last_in_frame))
+            out.append(Sym(SK_ROW_END, slice_last=True, frame_last=mcu.last_in_frame, row=mcu.mcu_y,
+                           dflt=mcu.dflt_set))
     return out

@@ -6,15 +6,17 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 import sym_ref as ref
-from jv_tb import start_watchdog
+from jv_tb import record_metric, start_watchdog
 
 SEED = int(os.environ.get("JV_SEED", "1"))
 
 COEF_W = 12
 SYM_FIELDS = (("kind", 2), ("table", 3), ("symbol", 8), ("extra", 16), ("extra_len", 5),
               ("mcu_last", 1), ("slice_last", 1), ("frame_last", 1))
-INFO_FIELDS = (("kind", 2), ("slot", 1), ("first_in_row", 1), ("last_in_row", 1), ("last_in_slice", 1),
-               ("last_in_frame", 1), ("mb_type", 2), ("mvd_x", 10), ("mvd_y", 10), ("modes", 8))
+INFO_FIELDS = (("kind", 3), ("slot", 1), ("mcu_y", 10), ("dflt_set", 1), ("first_in_slice", 1),
+               ("first_in_row", 1), ("last_in_row", 1), ("last_in_slice", 1), ("last_in_frame", 1),
+               ("mb_type", 2), ("mvd_x", 10), ("mvd_y", 10), ("modes", 8))
+INFO_BITS = sum(width for _, width in INFO_FIELDS)
 DESC_FIELDS = (("mode", 1), ("chroma", 2), ("adapt_en", 1), ("qbank", 1), ("width", 13),
                ("height", 13), ("mcu_cols", 10), ("mcu_rows", 10), ("rows_per_slice", 10),
                ("budget", 32), ("lambda", 16), ("refresh_w", 8), ("hrange", 8), ("vrange", 8),
@@ -62,14 +64,29 @@ def random_block(rng, density, link):
     return block
 
 
-def frame_mcus(rng, link, chroma, columns, rows, rows_per_slice, abort_after=None):
+def frame_mcus(rng, link, chroma, columns, rows, rows_per_slice, abort_after=None, drops=0.0):
+    """MCUs of a frame; with drops, that share of link slices ends early at a random MB, some before their first."""
     mcus = []
     count = len(ref.LAYOUT[ref.CF_420 if link else chroma])
+    end = None
+    dflt = False
     for row in range(rows):
         for column in range(columns):
+            first_in_slice = column == 0 and row % rows_per_slice == 0
+            if first_in_slice:
+                slice_mbs = min(rows_per_slice, rows - row) * columns
+                end = rng.randrange(slice_mbs) if link and rng.random() < drops else None
+                dflt = link and rng.random() < 0.5
+                index = 0
             roll = rng.random()
             kind = ref.MCU_CODED if roll < 0.8 else ref.MCU_FALLBACK if roll < 0.9 else ref.MCU_FILL
+            if end is not None and index >= end:
+                kind = ref.MCU_DROP
+            index += 1
             mcu = ref.Mcu(kind, [random_block(rng, rng.choice((0.05, 0.3)), link) for _ in range(count)])
+            mcu.mcu_y = row
+            mcu.dflt_set = dflt
+            mcu.first_in_slice = first_in_slice
             mcu.first_in_row = column == 0
             mcu.last_in_row = column == columns - 1
             mcu.last_in_frame = mcu.last_in_row and row == rows - 1
@@ -92,6 +109,7 @@ class SymBench:
         self.symbols = []
         self.hist = []
         self.frame_ends = 0
+        self.commits = []
         self.sym_ready_p = 1.0
         self.hist_ready_p = 1.0
         self.write_gap = 0.0
@@ -111,6 +129,8 @@ class SymBench:
         await ClockCycles(dut.clk_i, 3)
         await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
+        assert len(dut.cs_commit_i) == INFO_BITS, "jv_mcu_info_t layout differs from the test's"
+        self.cycle = 0
 
     async def step(self):
         dut = self.dut
@@ -119,14 +139,21 @@ class SymBench:
         dut.hist_ready_i.value = int(rng.random() < self.hist_ready_p)
         await ReadOnly()
         if int(dut.sym_valid_o.value) and int(dut.sym_ready_i.value):
-            self.symbols.append(unpack_fields(SYM_FIELDS, int(dut.sym_o.value)))
+            symbol = unpack_fields(SYM_FIELDS, int(dut.sym_o.value))
+            symbol["row"] = int(dut.sym_row_o.value)
+            symbol["dflt"] = int(dut.sym_dflt_o.value)
+            symbol["cycle"] = self.cycle
+            self.symbols.append(symbol)
         if int(dut.hist_valid_o.value) and int(dut.hist_ready_i.value):
             self.hist.append((int(dut.hist_table_o.value), int(dut.hist_symbol_o.value)))
         if int(dut.hist_frame_end_o.value):
             self.frame_ends += 1
         free = int(dut.cs_free_o.value)
         ready = int(dut.cs_commit_ready_o.value)
+        if ready and int(dut.cs_commit_valid_i.value):
+            self.commits.append(self.cycle)
         await RisingEdge(dut.clk_i)
+        self.cycle += 1
         return free, ready
 
     async def run_frame(self, link, chroma, mcus, number, limit=200000):
@@ -140,12 +167,18 @@ class SymBench:
         self.symbols = []
         self.hist = []
         self.frame_ends = 0
+        self.commits = []
         blocks = len(ref.LAYOUT[ref.CF_420 if link else chroma])
         free, ready = await self.step()
         for mcu in mcus:
-            slot = self.slot
-            self.slot ^= 1
-            columns = [] if mcu.kind == ref.MCU_ABORT else [(b, u) for b in range(blocks) for u in range(8)]
+            # a dropped MB takes no slot, so its slot field is noise
+            if mcu.kind == ref.MCU_DROP:
+                slot = rng.getrandbits(1)
+            else:
+                slot = self.slot
+                self.slot ^= 1
+            no_slot = mcu.kind in (ref.MCU_ABORT, ref.MCU_DROP)
+            columns = [] if no_slot else [(b, u) for b in range(blocks) for u in range(8)]
             while columns:
                 if (free >> slot) & 1 and rng.random() >= self.write_gap:
                     block, u = columns.pop(0)
@@ -161,7 +194,8 @@ class SymBench:
                     dut.cs_wr_en_i.value = 0
                 free, ready = await self.step()
             dut.cs_wr_en_i.value = 0
-            values = {"kind": mcu.kind, "slot": slot, "first_in_row": mcu.first_in_row,
+            values = {"kind": mcu.kind, "slot": slot, "mcu_y": mcu.mcu_y, "dflt_set": int(mcu.dflt_set),
+                      "first_in_slice": mcu.first_in_slice, "first_in_row": mcu.first_in_row,
                       "last_in_row": mcu.last_in_row, "last_in_slice": mcu.last_in_slice,
                       "last_in_frame": mcu.last_in_frame, "mb_type": mcu.mb_type, "mvd_x": mcu.mvd_x,
                       "mvd_y": mcu.mvd_y,
@@ -183,14 +217,17 @@ class SymBench:
             await self.step()
         assert int(dut.sym_le1_o.value), f"frame {number}: sym_le1_o low after the frame"
 
-    def check(self, expected, label):
+    def check(self, expected, label, link=False):
         got = self.symbols
         for index, (have, want) in enumerate(zip(got, expected)):
             want_fields = {"kind": want.kind, "mcu_last": int(want.mcu_last), "slice_last": int(want.slice_last),
                            "frame_last": int(want.frame_last)}
+            if want.kind in (ref.SK_CODE, ref.SK_RAW):
+                want_fields.update(symbol=want.symbol, extra=want.extra, extra_len=want.extra_len)
             if want.kind == ref.SK_CODE:
-                want_fields.update(table=want.table, symbol=want.symbol, extra=want.extra,
-                                   extra_len=want.extra_len)
+                want_fields.update(table=want.table)
+            if link:
+                want_fields.update(row=want.row, dflt=int(want.dflt))
             have_fields = {name: have[name] for name in want_fields}
             assert have_fields == want_fields, f"{label} symbol {index}: got {have_fields}, expected {want_fields}"
         assert len(got) == len(expected), f"{label}: {len(got)} symbols, expected {len(expected)}"
@@ -219,7 +256,7 @@ async def test_link_symbols(dut):
         bench.write_gap = rng.choice((0.0, 0.5))
         await bench.run_frame(True, rng.randrange(4), mcus, number)
         expected = ref.link_symbols(mcus)
-        bench.check(expected, f"link frame {number}")
+        bench.check(expected, f"link frame {number}", link=True)
         for mcu in mcus:
             types[mcu.mb_type if mcu.kind == ref.MCU_CODED else ref.MB_FALLBACK] += 1
     dut._log.info("MB types skip %d, inter %d, intra %d, fallback %d", *types)
@@ -240,4 +277,68 @@ async def test_link_abort_and_jpeg(dut):
         bench.hist_ready_p = rng.choice((1.0, 0.6))
         await bench.run_frame(link, chroma, mcus, number)
         expected = ref.link_symbols(mcus) if link else ref.jpeg_symbols(mcus, chroma)
-        bench.check(expected, f"{'link' if link else 'JPEG'} frame {number}")
+        bench.check(expected, f"{'link' if link else 'JPEG'} frame {number}", link=link)
+
+
+@cocotb.test()
+async def test_link_dropped(dut):
+    """Slices that end early and slices of dropped MBs alone, next to coded ones, with backpressure."""
+    bench, rng = await begin(dut, 3)
+    start_watchdog(dut.clk_i, 400000)
+    seen = {"tail": 0, "whole": 0, "last_frame": 0}
+    for number in range(10):
+        columns, rows = rng.randint(1, 5), rng.randint(1, 4)
+        rows_per_slice = rng.randint(1, rows)
+        mcus = frame_mcus(rng, True, ref.CF_420, columns, rows, rows_per_slice, drops=0.7)
+        if number == 0:
+            # every MB of the frame dropped, the frame's end carried by a dropped MB
+            for mcu in mcus:
+                mcu.kind = ref.MCU_DROP
+        bench.sym_ready_p = rng.choice((1.0, 0.7, 0.3))
+        bench.hist_ready_p = rng.choice((1.0, 0.5))
+        bench.write_gap = rng.choice((0.0, 0.5))
+        await bench.run_frame(True, ref.CF_420, mcus, number)
+        expected = ref.link_symbols(mcus)
+        bench.check(expected, f"link frame {number} with drops", link=True)
+        start = 0
+        for index, mcu in enumerate(mcus):
+            if mcu.first_in_slice:
+                start = index
+            if mcu.last_in_slice:
+                kinds = [m.kind for m in mcus[start:index + 1]]
+                if all(kind == ref.MCU_DROP for kind in kinds):
+                    seen["whole"] += 1
+                elif kinds[-1] == ref.MCU_DROP:
+                    seen["tail"] += 1
+        seen["last_frame"] += int(mcus[-1].kind == ref.MCU_DROP)
+    dut._log.info("slices ending early %d, slices of drops alone %d, frames ending on a drop %d",
+                  seen["tail"], seen["whole"], seen["last_frame"])
+    assert all(seen.values()), f"a drop case never came up: {seen}"
+
+
+@cocotb.test()
+async def test_drop_rate(dut):
+    """A slice of 240 dropped MBs after a coded one passes in a few hundred cycles."""
+    bench, rng = await begin(dut, 4)
+    start_watchdog(dut.clk_i, 200000)
+    columns, rows = 60, 4
+    mcus = frame_mcus(rng, True, ref.CF_420, columns, rows, rows)
+    for mcu in mcus:
+        mcu.kind = ref.MCU_DROP
+    lead = frame_mcus(rng, True, ref.CF_420, 1, 1, 1)[0]
+    lead.last_in_row = lead.last_in_slice = lead.last_in_frame = False
+    lead.kind = ref.MCU_CODED
+    lead.dflt_set = mcus[0].dflt_set
+    mcus = [lead] + mcus
+    for mcu in mcus[1:]:
+        mcu.first_in_slice = mcu.first_in_row = False
+    bench.sym_ready_p = 1.0
+    bench.hist_ready_p = 1.0
+    await bench.run_frame(True, ref.CF_420, mcus, 1)
+    bench.check(ref.link_symbols(mcus), "slice of dropped MBs", link=True)
+    first_drop = bench.commits[1]
+    end = bench.symbols[-1]["cycle"]
+    cycles = end - first_drop + 1
+    dut._log.info("240 dropped MBs: %d cycles from the first drop commit to the row end", cycles)
+    record_metric("sym_dropped_mb_cycles", round(cycles / 240, 2), "cycles/MB")
+    assert cycles <= 400, f"240 dropped MBs took {cycles} cycles"
