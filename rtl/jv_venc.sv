@@ -172,8 +172,13 @@ module jv_venc
   logic                                            recw_idle;
   logic                                            recw_bready;
   logic                                            ev_axi_err;
+  jv_rows_t                                        recw_lost;
   logic                                            ref_buf;
   logic                                            intra_req;
+
+  // invalid rows and the table set of each slice
+  jv_rows_t                                        pack_lost;
+  logic                                            huff_new_dflt;
 
   // length lanes
   logic           [  LEN_LANES-1:0]                len_rd_valid;
@@ -199,6 +204,8 @@ module jv_venc
   logic                                            sym_valid;
   logic                                            sym_ready;
   jv_sym_t                                         sym;
+  logic           [      MCU_W-1:0]                sym_row;
+  logic                                            sym_dflt;
   logic                                            hist_valid;
   logic                                            hist_ready;
   jv_table_e                                       hist_table;
@@ -208,6 +215,7 @@ module jv_venc
   // code look-up
   logic                                            parity_err;
   logic                                            lk_valid;
+  logic                                            lk_dflt;
   jv_table_e                                       lk_table;
   logic           [      SYM_W-1:0]                lk_symbol;
   logic           [     CODE_W-1:0]                lk_code;
@@ -358,6 +366,10 @@ module jv_venc
       .job_valid_i       (job_valid),
       .job_ready_o       (job_ready),
       .job_i             (job),
+      .huff_dflt_i       (huff_new_dflt),
+      .pk_abort_i        (abort),
+      .recw_lost_i       (recw_lost),
+      .pk_lost_i         (pack_lost),
       .slot_rd_en_o      (slot_rd_en),
       .slot_rd_slot_o    (slot_rd_slot),
       .slot_rd_beat_o    (slot_rd_beat),
@@ -526,7 +538,8 @@ module jv_venc
       .axi_bid_i        (axi_bid_i),
       .axi_bresp_i      (axi_bresp_i),
       .idle_o           (recw_idle),
-      .ev_axi_err_o     (ev_axi_err)
+      .ev_axi_err_o     (ev_axi_err),
+      .lost_o           (recw_lost)
   );
 
   jv_sym u_sym (
@@ -546,6 +559,8 @@ module jv_venc
       .sym_valid_o      (sym_valid),
       .sym_ready_i      (sym_ready),
       .sym_o            (sym),
+      .sym_row_o        (sym_row),
+      .sym_dflt_o       (sym_dflt),
       .hist_valid_o     (hist_valid),
       .hist_ready_i     (hist_ready),
       .hist_table_o     (hist_table),
@@ -568,7 +583,9 @@ module jv_venc
       .hist_frame_end_i    (hist_frame_end),
       .parity_err_i        (parity_err),
       .build_busy_o        (build_busy),
+      .new_dflt_o          (huff_new_dflt),
       .lk_valid_i          (lk_valid),
+      .lk_dflt_i           (lk_dflt),
       .lk_table_i          (lk_table),
       .lk_symbol_i         (lk_symbol),
       .lk_code_o           (lk_code),
@@ -603,7 +620,10 @@ module jv_venc
       .sym_valid_i        (sym_valid),
       .sym_ready_o        (sym_ready),
       .sym_i              (sym),
+      .sym_row_i          (sym_row),
+      .sym_dflt_i         (sym_dflt),
       .lk_valid_o         (lk_valid),
+      .lk_dflt_o          (lk_dflt),
       .lk_table_o         (lk_table),
       .lk_symbol_o        (lk_symbol),
       .lk_code_i          (lk_code),
@@ -630,6 +650,7 @@ module jv_venc
       .frame_done_o       (pack_frame_done),
       .abort_o            (abort),
       .ev_parity_o        (ev_parity),
+      .lost_o             (pack_lost),
       .pk_mcu_done_o      (pk_mcu_done),
       .pk_data_bits_o     (pk_data_bits),
       .slice_bytes_valid_o(slice_bytes_valid),
@@ -637,7 +658,7 @@ module jv_venc
       .ev_frame_done_o    (pack_ev_frame_done)
   );
 
-  assign parity_err   = abort;
+  assign parity_err   = ev_parity;
 
   // responses wait for the end of the reset sweep like every other port
   assign axi_bready_o = recw_bready && init_done;
