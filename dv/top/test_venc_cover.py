@@ -1,4 +1,4 @@
-"""Default-table sweeps, adapted DC tables, aborts inside a record, full queues and SLICE_BYTES_MAX meetings."""
+"""Default-table sweeps, adapted DC tables, aborts in a record, full queues in both modes, SLICE_BYTES_MAX meetings."""
 
 import copy
 from collections import Counter
@@ -11,6 +11,7 @@ from scipy.fft import idctn
 
 from venc_agents import cycles_now
 from venc_env import ANNEX_K_CHROMA, ANNEX_K_LUMA, FrameSpec, regs, scaled_table
+from venc_link import LinkSpec, LinkTest, noise_planes
 from test_venc_budget import admission_limit
 from test_venc_corner import apb_transfer, at_edge
 from test_venc_review import ReviewTest, slice_of
@@ -653,3 +654,55 @@ class SliceBytesMaxMeeting(CoverTest):
         self.check_stream(result, first, f"held TLAST {spec.label()}")
         await self.check_events()
         return tlast, response
+
+
+def sparse_ready(period):
+    """Output pause pattern that lets one beat through in every period cycles."""
+    while True:
+        yield False
+        yield from [True] * (period - 1)
+
+
+@pyuvm.test()
+class LinkSliceEndsOutputFull(LinkTest):
+    """Noise MBs at quantization entries of 2 behind an output that takes one beat in 8 to 16 cycles.
+
+    The block makes bytes faster than the output takes them, so the output queue stays full and slice
+    ends and slice openings wait for room.
+    """
+
+    watchdog_cycles = 1_500_000
+    PERIODS = (16, 12, 8)
+
+    async def body(self):
+        dut = self.dut
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        await self.program_qt([[[2] * 64, [2] * 64], [[2] * 64, [2] * 64]])
+        self.rec.set_gaps("none")
+        self.store.set_backpressure()
+        width, height = 64, 48
+        held = [0, 0]
+
+        async def watch_output():
+            while True:
+                await RisingEdge(dut.clk)
+                if dut.bs_tvalid.value == 1:
+                    held[int(dut.bs_tready.value == 1)] += 1
+
+        for number, period in enumerate(self.PERIODS):
+            self.bs.sink.set_pause_generator(sparse_ready(period))
+            spec = LinkSpec(width, height, noise_planes(width, height, self.np_rng), rows_per_slice=1, lambda_=0)
+            self.build_records(spec)
+            label = f"{spec.label()} frame {number}, one output beat in {period} cycles"
+            held[:] = [0, 0]
+            watcher = cocotb.start_soon(watch_output())
+            await self.link_frame(spec, label)
+            watcher.cancel()
+            await self.check_events()
+
+            # TVALID waits in nearly every cycle that TREADY is low, so the queue was never drained
+            waiting, moved = held
+            self.logger.info(f"{label}: TVALID high for {waiting} cycles with TREADY low, {moved} beats moved")
+            assert moved and waiting >= (period - 1) * moved * 9 // 10, \
+                f"{label}: TVALID high with TREADY low for only {waiting} cycles over {moved} beats"
+        self.bs.set_backpressure("none")

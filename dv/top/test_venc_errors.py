@@ -130,9 +130,7 @@ def find_code_table(top):
                 except TypeError:
                     pass
 
-    huff = [child for child in top.u_venc if "huff" in child._name]
-    assert huff, "no jv_huff instance under u_venc"
-    walk(huff[0], f"u_venc.{huff[0]._name}", 0)
+    walk(top.u_venc.u_huff, "u_venc.u_huff", 0)
     for path, _ in found:
         cocotb.log.info(f"mem_q under jv_huff: {path}")
     chosen = [(path, handle) for path, handle in found if pattern in path]

@@ -480,7 +480,7 @@ class WriteErrors(LinkTest):
 
 @pyuvm.test()
 class LinkRecordErrors(LinkTest):
-    """Short, overlong, skipped and surplus link records become fill MBs or are discarded, and nothing drifts."""
+    """Short, overlong, skipped and surplus link records end their slices, and the next frame keeps off their rows."""
 
     watchdog_cycles = 1_000_000
 
@@ -495,17 +495,31 @@ class LinkRecordErrors(LinkTest):
             spec = LinkSpec(width, height, scene.frame(number), rows_per_slice=2)
             self.build_records(spec)
             good = spec.records
-            if number:
+            if number == 1:
                 # 5 cut in its prediction, 6 overlong, 8 skipped, and one record after the last MB
                 damaged = good[:5] + [records.short(good[5], 30), records.overlong(good[6], 2), good[7]]
                 damaged += good[9:] + [records.record_at(good[3], 1, 0)]
                 spec.records = damaged
             outcome = await self.link_frame(spec, f"frame {number}")
-            if number:
-                for name in ("SHORT_REC", "LONG_REC", "ORDER", "EXTRA_REC"):
-                    assert outcome.result.events[name], f"frame {number}: the model saw no {name}"
-                kinds = [decision.type_name for decision in outcome.result.decisions]
-                assert kinds[5] == kinds[6] == kinds[8] == "fill", f"frame {number}: decisions {kinds}"
+            result = outcome.result
+            shapes = [(item.kind, item.coded) for item in result.slices]
+            kinds = [decision.type_name for decision in result.decisions]
+            if number == 1:
+                # the short record ends slice 0 after MB 4, 6 and 7 go without an event, 9 lies
+                # ahead inside slice 1, so slice 1 is empty, and 10, 11 and the surplus record
+                # come after the frame's last position
+                assert shapes == [("ended", 5), ("empty", 0)], f"frame 1: slices {shapes}"
+                assert kinds[5:] == ["drop"] * 7, f"frame 1: decisions {kinds}"
+                for name in ("SHORT_REC", "ORDER", "EXTRA_REC"):
+                    assert result.events[name], f"frame 1: the model saw no {name}"
+                assert not result.events["LONG_REC"], "frame 1: LONG_REC from a discarded record"
+                assert result.marked_rows, "frame 1: no rows marked invalid"
+            else:
+                assert "drop" not in kinds, f"frame {number}: decisions {kinds}"
+            if number == 2:
+                for decision in result.decisions:
+                    assert decision.type_name not in ("skip", "inter"), \
+                        f"frame 2: {decision.type_name} MB at ({decision.x}, {decision.y}) from invalid rows"
             await self.check_events()
 
 

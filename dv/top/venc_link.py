@@ -4,7 +4,7 @@ import copy
 import random
 import zlib
 from collections import Counter, deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import cocotb
 import numpy as np
@@ -13,8 +13,9 @@ from cocotbext.axi import AxiRamWrite, AxiWriteBus
 from numpy.lib.stride_tricks import sliding_window_view
 from pyuvm import uvm_component
 
-from venc_agents import cycles_now, value_of
+from venc_agents import ApbAgent, BitstreamAgent, LossAgent, RecordAgent, cycles_now, value_of
 from venc_env import ANNEX_K_CHROMA, ANNEX_K_LUMA, VencEnv, VencTest, regs, scaled_table
+from venc_scoreboard import Scoreboard
 from jv_model import huffman, link, link_decoder, records
 
 STATUS_REF_BUF = regs.STATUS_REF_BUF
@@ -30,6 +31,9 @@ SLICE_OVERHEAD = 135
 CYCLES_PER_MB_TARGET = 450
 MAX_OUTSTANDING = 4
 STALL_LIMIT = 40_000
+MAP_ROWS = 136
+# jv_md decides at most this many MBs ahead of the look-ups of jv_pack
+SWITCH_WITHIN_MBS = 8
 LUMA_TILE = 256
 CHROMA_TILE = 128
 BEAT_BYTES = 16
@@ -124,18 +128,41 @@ def layout_for(columns, rows, rng, spare_stride=0):
 
 # frame store
 
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+
 class ReferenceRam(AxiRamWrite):
-    """AxiRamWrite that answers SLVERR for bursts starting at chosen addresses, after storing their data."""
+    """AxiRamWrite that answers an error for bursts starting at chosen addresses, after storing their data.
+
+    error_addresses maps a burst address to its response, SLVERR or DECERR; failed lists the addresses
+    answered with an error, in response order.
+    """
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
-        self.error_addresses = set()
+        self.error_addresses = {}
         self.errors = 0
+        self.failed = []
+        self.response = None
+        send = self.b_channel.send
+
+        async def send_response(response):
+            # cocotbext-axi answers SLVERR for a failed write, DECERR is set here
+            if self.response is not None:
+                response.bresp = self.response[1]
+                self.failed.append(self.response[0])
+                self.response = None
+            await send(response)
+
+        self.b_channel.send = send_response
 
     async def _write(self, address, data):
         await super()._write(address, data)
         if address in self.error_addresses:
             self.errors += 1
+            self.response = (address, self.error_addresses[address])
             raise OSError(f"injected error response at 0x{address:010x}")
 
 
@@ -156,6 +183,7 @@ class FrameStore(uvm_component):
         self.expected = deque()
         self.bursts = []
         self.responses = []
+        self.strays = []
         self.beats = 0
         self.outstanding = 0
         self.outstanding_max = 0
@@ -180,9 +208,19 @@ class FrameStore(uvm_component):
     def expect(self, bursts):
         self.expected.extend(bursts)
 
-    def fail_bursts(self, addresses):
-        """Answer SLVERR to the bursts that start at these addresses."""
-        self.ram.error_addresses = set(addresses)
+    def fail_bursts(self, addresses, response=RESP_SLVERR):
+        """Answer an error to the bursts that start at these addresses, or at the keys of a dict of responses."""
+        if isinstance(addresses, dict):
+            self.ram.error_addresses = dict(addresses)
+        else:
+            self.ram.error_addresses = {address: response for address in addresses}
+
+    async def stray(self, response):
+        """A write response that answers no burst; only valid while no burst waits for its response."""
+        item = self.ram.b_channel._transaction_obj()
+        item.bid = 0
+        item.bresp = response
+        await self.ram.b_channel.send(item)
 
     def pending(self):
         return len(self.expected)
@@ -229,8 +267,11 @@ class FrameStore(uvm_component):
                 if value_of(dut.axi_wstrb) != (1 << BEAT_BYTES) - 1:
                     self.violation(f"WSTRB 0x{value_of(dut.axi_wstrb)} not all ones at cycle {now}")
             if dut.axi_bvalid.value == 1 and dut.axi_bready.value == 1:
-                self.responses.append(now)
-                self.outstanding -= 1
+                if self.outstanding:
+                    self.responses.append(now)
+                    self.outstanding -= 1
+                else:
+                    self.strays.append((now, value_of(dut.axi_bresp)))
 
     def address_handshake(self, now):
         dut = self.dut
@@ -256,8 +297,53 @@ class FrameStore(uvm_component):
             self.violation(f"{self.outstanding} bursts without accepted response at cycle {now}")
 
 
+class Deferred:
+    """A packet whose expected bytes are known only after the frame, caught for the test to compare."""
+
+    def __init__(self, label):
+        self.label = label
+        self.packet = None
+
+
+class LinkScoreboard(Scoreboard):
+    """The scoreboard, plus placeholders for packets that the test compares itself once the frame is over."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.deferred = []
+
+    def defer(self, count, label=""):
+        items = [Deferred(label) for _ in range(count)]
+        self.expected.extend(items)
+        self.deferred.extend(items)
+        return items
+
+    def write(self, packet):
+        if self.expected and isinstance(self.expected[0], Deferred):
+            self.expected.popleft().packet = packet
+            return
+        super().write(packet)
+
+    def settle(self, items):
+        for item in items:
+            self.deferred.remove(item)
+
+    def check_phase(self):
+        super().check_phase()
+        assert not self.deferred, f"{len(self.deferred)} deferred packets never compared, first: " \
+            f"{self.deferred[0].label}"
+
+
 class LinkEnv(VencEnv):
     axi_agent = FrameStore
+
+    def build_phase(self):
+        self.apb = ApbAgent("apb", self)
+        self.rec = RecordAgent("rec", self)
+        self.bs = BitstreamAgent("bs", self)
+        self.loss = LossAgent("loss", self)
+        self.axi = self.axi_agent("axi", self)
+        self.scoreboard = LinkScoreboard("scoreboard", self)
 
 
 # prediction and motion estimation
@@ -488,6 +574,7 @@ class LinkSpec:
     layout: RefLayout = RefLayout()
     records: list = None
     vectors: dict = None
+    write_errors: dict = None
 
     def grid(self):
         return mb_grid(self.width, self.height)
@@ -521,12 +608,36 @@ class LinkSpec:
 
 
 @dataclass
+class FramePlan:
+    """What the test expects of one link frame before it runs, and where its output starts."""
+
+    spec: object
+    label: str
+    parity: object
+    result: object
+    before: object
+    first: int
+    deferred: list = None
+    buffer: int | None = None
+    scribble: dict = None
+    snapshot: dict = None
+    planned: dict = field(default_factory=dict)
+    bursts_before: int = 0
+    responses_before: int = 0
+    failed_before: int = 0
+    start: int = 0
+    bursts_after: int | None = None
+    responses_after: int | None = None
+
+
+@dataclass
 class LinkOutcome:
     result: object
     first: int
     buffer: int | None
     start: int
     end: int
+    lost_rows: list = None
 
 
 class Coverage:
@@ -572,19 +683,81 @@ def check_link_packets(packets, frame_num, label):
                 f"{len(data) - 16} data bytes"
 
 
-def first_plane_difference(seen, wanted):
-    """'plane (row, column) seen/wanted' of the first differing sample, or None."""
+def first_plane_difference(seen, wanted, mbs=None):
+    """'plane (row, column) seen/wanted' of the first differing sample, or None.
+
+    mbs, when given, holds one flag per MB in raster order, and only flagged MBs are compared.
+    """
     for name in ("Y", "Cb", "Cr"):
         a, b = np.asarray(seen[name]), np.asarray(wanted[name])
         if a.shape != b.shape:
             return f"{name} shape {a.shape}, expected {b.shape}"
-        where = np.argwhere(a != b)
+        differ = a != b
+        if mbs is not None:
+            size = 16 if name == "Y" else 8
+            flags = np.asarray(mbs, dtype=bool).reshape(a.shape[0] // size, a.shape[1] // size)
+            differ &= np.kron(flags, np.ones((size, size), dtype=bool))
+        where = np.argwhere(differ)
         if len(where):
             row, column = where[0]
             size = 16 if name == "Y" else 8
             return (f"{name} sample ({row}, {column}) of MB ({column // size}, {row // size}): "
                     f"{a[row, column]}, expected {b[row, column]} ({len(where)} samples differ)")
     return None
+
+
+def burst_plan(layout, buffer, columns, result):
+    """(address, AWLEN) of the bursts of the MBs that the model writes, in the order the block must issue them."""
+    order = []
+    for position, written in enumerate(result.written):
+        if written:
+            mb_y, mb_x = divmod(position, columns)
+            order.append((layout.luma_tile(buffer, mb_x, mb_y), LUMA_TILE // BEAT_BYTES - 1))
+            order.append((layout.chroma_tile(buffer, mb_x, mb_y), CHROMA_TILE // BEAT_BYTES - 1))
+    return order
+
+
+def default_switch(packets, label):
+    """Index of the first slice whose header names the default set in a frame of another set, or None."""
+    frame_set = packets[0][1][139]
+    sets = [data[7] for _, data in packets[1:]]
+    if frame_set == 0:
+        return None
+    switch = next((index for index, value in enumerate(sets) if value == 0), None)
+    if switch is not None:
+        assert all(value == 0 for value in sets[switch:]), f"{label}: slice sets {sets} go back to set {frame_set}"
+    return switch
+
+
+def prediction_rows(mb_y, mv_y, rows):
+    """MB rows that the luma prediction of an MB reads (specification, section "Reference map and region checks")."""
+    top = int(np.clip(16 * mb_y + mv_y, 0, 16 * rows - 1)) // 16
+    bottom = int(np.clip(16 * mb_y + 15 + mv_y, 0, 16 * rows - 1)) // 16
+    return list(range(top, bottom + 1))
+
+
+def slice_differences(result, decoder):
+    """Where the decoder's view of each slice disagrees with the model's: MBs decoded and how the slice ended."""
+    failures = []
+    for wanted, found in zip(result.slices, decoder.slices):
+        if wanted.kind == "parity":
+            if found.mbs < wanted.whole_mbs:
+                failures.append(f"slice {wanted.index}: {found.mbs} MBs decoded before the parity error, "
+                                f"model {wanted.whole_mbs}")
+        elif (found.mbs, found.end == "whole") != (wanted.coded, wanted.kind == "whole"):
+            failures.append(f"slice {wanted.index}: decoder {found.mbs} MBs ({found.end}), model {wanted.coded} "
+                            f"({wanted.kind})")
+    return failures
+
+
+def decodable_positions(result, decoder):
+    """MBs that the decoder decoded and the model packed whole."""
+    flags = list(decoder.decoded)
+    for outcome in result.slices:
+        for position in outcome.positions():
+            if position >= outcome.first + outcome.whole_mbs:
+                flags[position] = False
+    return flags
 
 
 class LinkTest(VencTest):
@@ -610,6 +783,8 @@ class LinkTest(VencTest):
         self.written_layout = None
         self.last_size = None
         self.intra_pending = True
+        self.map_valid = [False] * MAP_ROWS
+        self.map_pending = set()
 
     def backpressure(self, kind, seed):
         """One kind of pauses on the record input, the bitstream output and AW, W and B."""
@@ -672,46 +847,143 @@ class LinkTest(VencTest):
 
     # frames
 
-    async def link_frame(self, spec, label=None):
-        """Program, model, send and receive one link frame whose records are built, then check it."""
+    async def link_frame(self, spec, label=None, parity=None):
+        """Program, model, send and receive one link frame whose records are built, then check it.
+
+        spec.write_errors maps (mb_x, mb_y, "luma" or "chroma") to the response of that tile's burst. parity
+        names the code table entries (table, symbol) of the frame's set whose parity the test has broken.
+        Which slice then first uses the default set depends on the pipeline, so it is read from the block's
+        slice headers, and the frame's packets are compared with the model once the frame is over.
+        """
         label = label or spec.label()
-        columns, rows = spec.grid()
         await self.program_link(spec)
+        await self.check_ref_buf(label)
+        plan = self.plan_frame(spec, label, parity)
+        self.rec.send_beats(records.beat_stream(spec.records))
+        await self.finish_link(plan.result, plan.first, label)
+        status = await self.status()
+        return await self.close_frame(plan, status)
+
+    async def link_pair(self, first_spec, make_second, label=None):
+        """A frame cut short by the start-of-frame record of the next, and that next frame.
+
+        make_second(reference) returns the second frame's spec with its records built from the reference
+        that the first frame leaves in the frame store, which the model knows before the frame runs.
+        """
+        label = label or first_spec.label()
+        columns, rows = first_spec.grid()
+        await self.program_link(first_spec)
+        await self.check_ref_buf(label)
+        first = self.plan_frame(first_spec, f"{label}, first frame", None)
+        assert not first.result.rejected and not first.planned, f"{label}: the first frame must be accepted " \
+            "and free of write errors"
+        reference = {name: plane.copy() for name, plane in first.scribble.items()}
+        for position, written in enumerate(first.result.written):
+            if written:
+                mb_y, mb_x = divmod(position, columns)
+                for name, size in (("Y", 16), ("Cb", 8), ("Cr", 8)):
+                    area = (slice(size * mb_y, size * mb_y + size), slice(size * mb_x, size * mb_x + size))
+                    reference[name][area] = first.result.reconstruction[name][area]
+        # the second frame writes the buffer that the first was predicted from
+        first.snapshot = None
+        second_spec = make_second(reference)
+        second = self.plan_frame(second_spec, f"{label}, second frame", None, previous=first)
+        first.bursts_after = second.bursts_before
+        first.responses_after = second.responses_before
+
+        self.rec.send_beats(records.beat_stream(first_spec.records) + records.beat_stream(second_spec.records))
+        await self.bs.wait_packets(first.first + 1)
+        await self.program_link(second_spec)
+        await self.finish_link(first.result, first.first, label, quiet=False)
+        await self.finish_link(second.result, second.first, label)
+        status = await self.status()
+        first_outcome = await self.close_frame(first, None)
+        second_outcome = await self.close_frame(second, status)
+        return first_outcome, second_outcome, reference
+
+    async def check_ref_buf(self, label):
         status = await self.status()
         if self.written is not None:
             assert bool(status & STATUS_REF_BUF) == bool(self.written), \
                 f"{label}: STATUS.REF_BUF {int(bool(status & STATUS_REF_BUF))}, last written buffer {self.written}"
-        result = self.link_model.encode(self, spec)
+
+    def plan_frame(self, spec, label, parity, previous=None):
+        """The model's result, the expected packets and bursts, and the frame store prepared for one frame."""
+        columns, rows = spec.grid()
+        before = copy.deepcopy(self.encoder) if parity else None
+        result = self.link_model.encode(self, spec, parity_fail=parity)
+        plan = FramePlan(spec, label, parity, result, before, len(self.bs.packets))
+        if previous is not None:
+            plan.first = previous.first + len(previous.result.packets)
+        if parity:
+            plan.deferred = self.scoreboard.defer(len(result.packets), label)
+        else:
+            self.scoreboard.expect(result.packets, label)
+        written_buffer = self.written if previous is None else previous.buffer
+        if not result.rejected:
+            plan.buffer = 0 if written_buffer is None else 1 - written_buffer
+            self.store.scribble(spec.layout, plan.buffer, columns, rows, self.np_rng)
+            plan.scribble = self.store.planes(spec.layout, plan.buffer, columns, rows)
+            if result.aborted:
+                # the MBs decided before a header parity error may or may not be written
+                self.store.expect(spec.layout.bursts(plan.buffer, columns, rows))
+            else:
+                self.store.expect(burst_plan(spec.layout, plan.buffer, columns, result))
+            plan.planned = self.plan_write_errors(spec, plan.buffer, result, label)
+            if previous is None and self.written is not None and self.written_layout.fits(columns, rows):
+                plan.snapshot = self.store.planes(self.written_layout, self.written, columns, rows)
+        plan.bursts_before = len(self.store.bursts) if previous is None else \
+            previous.bursts_before + 2 * sum(previous.result.written)
+        plan.responses_before = len(self.store.responses) if previous is None else \
+            previous.responses_before + 2 * sum(previous.result.written)
+        plan.failed_before = len(self.store.ram.failed)
+        plan.start = cycles_now()
+        return plan
+
+    async def close_frame(self, plan, status):
+        """Model the block's choices, then check one frame; status is None for a frame followed at once."""
+        spec, label, result = plan.spec, plan.label, plan.result
+        packets = self.bs.packets[plan.first:plan.first + len(result.packets)]
+        end = max([packet.last_cycle for packet in packets] + self.store.responses[plan.responses_before:] +
+                  [plan.start])
+
+        failed = self.store.ram.failed[plan.failed_before:]
+        if spec.write_errors is not None:
+            self.store.fail_bursts(())
+            assert sorted(failed) == sorted(plan.planned) or result.aborted, \
+                f"{label}: error responses to {[hex(address) for address in failed]}, planned " \
+                f"{[hex(address) for address in plan.planned]}"
+        rows_of = {}
+        if plan.buffer is not None:
+            columns, rows = spec.grid()
+            for mb_y in range(rows):
+                for mb_x in range(columns):
+                    rows_of[spec.layout.luma_tile(plan.buffer, mb_x, mb_y)] = mb_y
+                    rows_of[spec.layout.chroma_tile(plan.buffer, mb_x, mb_y)] = mb_y
+        lost_rows = sorted({rows_of[address] for address in failed})
+        if plan.parity:
+            self.encoder = plan.before
+            seen = [(packet.tuser, packet.data) for packet in packets]
+            switch = default_switch(seen, label)
+            try:
+                result = self.link_model.encode(self, spec, parity_fail=plan.parity, default_from=switch,
+                                                lost_rows=lost_rows)
+            except ValueError as error:
+                raise AssertionError(f"{label}: the block's slice headers {[data[7] for _, data in seen[1:]]} "
+                                     f"do not fit the parity error: {error}") from error
+            self.check_switch(result, switch, label)
+            self.compare_deferred(plan.deferred, result, label)
+        else:
+            self.link.mark_rows(self.encoder, lost_rows)
         for name in regs.EVENT_NAMES:
             low, high = result.event_range(name)
             self.counts[name][0] += low
             self.counts[name][1] += high
+        outcome = LinkOutcome(result, plan.first, plan.buffer, plan.start, end, lost_rows)
 
-        first = len(self.bs.packets)
-        self.scoreboard.expect(result.packets, label)
-        target = None
-        snapshot = None
-        if not result.rejected:
-            target = 0 if self.written is None else 1 - self.written
-            self.store.scribble(spec.layout, target, columns, rows, self.np_rng)
-            self.store.expect(spec.layout.bursts(target, columns, rows))
-            if self.written is not None:
-                snapshot = self.store.planes(self.written_layout, self.written, columns, rows) \
-                    if self.written_layout.fits(columns, rows) else None
-        bursts_before = len(self.store.bursts)
-        responses_before = len(self.store.responses)
-
-        start = cycles_now()
-        self.rec.send_beats(records.beat_stream(spec.records))
-        await self.finish_link(result, first, label)
-        packets = self.bs.packets[first:first + len(result.packets)]
-        end = max([packet.last_cycle for packet in packets] + self.store.responses[responses_before:] + [start])
-        outcome = LinkOutcome(result, first, target, start, end)
-
-        status = await self.status()
         if result.rejected:
             assert not packets, f"{label}: {len(packets)} packets from a rejected frame"
-            assert len(self.store.bursts) == bursts_before, f"{label}: a rejected frame wrote the reference"
+            assert len(self.store.bursts) == plan.bursts_before, f"{label}: a rejected frame wrote the reference"
             if self.written is not None:
                 assert bool(status & STATUS_REF_BUF) == bool(self.written), f"{label}: REF_BUF changed on rejection"
             assert bool(status & STATUS_INTRA_REQ) == self.intra_pending, \
@@ -721,19 +993,107 @@ class LinkTest(VencTest):
                 f"{label}: STATUS 0x{status:08x}, model 0x{self.encoder.status():08x}"
             return outcome
 
-        await self.check_link_frame(spec, outcome, packets, status, snapshot, bursts_before, responses_before, label)
+        self.map_start()
+        self.map_pending.update(lost_rows)
+        if result.aborted:
+            self.check_aborted_frame(spec, outcome, status, plan.bursts_before, plan.responses_before, label)
+            return outcome
+        await self.check_link_frame(spec, outcome, packets, status, plan, label)
         return outcome
+
+    @property
+    def link(self):
+        return self.link_model.link
+
+    def plan_write_errors(self, spec, target, result, label):
+        """Error responses of spec.write_errors for the frame's buffer, as {address: response}.
+
+        Without spec.write_errors the frame store keeps the errors that the test set itself.
+        """
+        if spec.write_errors is None:
+            return {}
+        responses = {}
+        for (mb_x, mb_y, plane), response in spec.write_errors.items():
+            assert result.written[mb_y * result.columns + mb_x], \
+                f"{label}: an error response planned for MB ({mb_x}, {mb_y}), which the model does not write"
+            tile = spec.layout.luma_tile if plane == "luma" else spec.layout.chroma_tile
+            responses[tile(target, mb_x, mb_y)] = response
+        self.store.fail_bursts(responses)
+        return responses
+
+    def check_switch(self, result, switch, label):
+        """A slice that starts well after the failing look-up must use the default set."""
+        failures = [outcome.parity_at for outcome in result.slices if outcome.parity_at is not None]
+        if not failures:
+            return
+        late = [outcome.index for outcome in result.slices if outcome.first >= failures[0] + SWITCH_WITHIN_MBS]
+        if late:
+            assert switch is not None and switch <= late[0], \
+                f"{label}: slice {late[0]} starts {result.slices[late[0]].first - failures[0]} MBs after the " \
+                f"failing look-up at MB {failures[0]} and still uses set {result.set_id} (first default slice " \
+                f"{switch})"
+
+    def compare_deferred(self, deferred, result, label):
+        assert len(deferred) == len(result.packets)
+        for index, (item, (tuser, data)) in enumerate(zip(deferred, result.packets)):
+            assert item.packet is not None, f"{label}: packet {index} never arrived"
+            if (item.packet.tuser, item.packet.data) != (tuser, bytes(data)):
+                at = next((offset for offset, (a, b) in enumerate(zip(item.packet.data, data)) if a != b),
+                          min(len(data), len(item.packet.data)))
+                raise AssertionError(
+                    f"{label}: packet {index} TUSER 0x{item.packet.tuser:08x} {len(item.packet.data)} bytes, "
+                    f"model 0x{tuser:08x} {len(data)} bytes, first difference at byte {at}: seen "
+                    f"{item.packet.data[at:at + 8].hex()} model {bytes(data)[at:at + 8].hex()}")
+        self.scoreboard.settle(deferred)
+
+    def check_aborted_frame(self, spec, outcome, status, bursts_before, responses_before, label):
+        """A frame ended by a parity error in its header: no slice, the writes a prefix of the plan."""
+        bursts = len(self.store.bursts) - bursts_before
+        responses = len(self.store.responses) - responses_before
+        assert bursts % 2 == 0 and responses == bursts, \
+            f"{label}: {bursts} bursts and {responses} responses from the aborted frame"
+        self.store.flush()
+        assert status == self.encoder.status(), \
+            f"{label}: STATUS 0x{status:08x}, model 0x{self.encoder.status():08x}"
+        assert status & STATUS_INTRA_REQ, f"{label}: STATUS.INTRA_REQ clear after a header parity error"
+        self.written = outcome.buffer
+        self.written_layout = spec.layout
+        self.last_size = (spec.width, spec.height)
+        self.intra_pending = True
+        self.logger.info(f"{label}: {bursts // 2} MBs written before the abort")
+
+    def map_start(self):
+        """The testbench's own reference map at an accepted link frame start, from the rows it saw lost."""
+        self.map_valid = [row not in self.map_pending for row in range(MAP_ROWS)]
+        self.map_pending = set()
+
+    def check_regions(self, decoder, result, label):
+        """No skip or inter MB of the block's packets predicts from a row that the testbench saw lost."""
+        rows = result.rows
+        for position, mb in enumerate(decoder.mbs):
+            if mb is None or mb.mb_type not in (0, 1):
+                continue
+            mb_y, mb_x = divmod(position, result.columns)
+            needed = [mb_y] if mb.mb_type == 0 else prediction_rows(mb_y, mb.mv[1], rows)
+            invalid = [row for row in needed if not self.map_valid[row]]
+            assert not invalid, f"{label}: {MB_TYPES[mb.mb_type]} MB ({mb_x}, {mb_y}) with vector {mb.mv} " \
+                f"predicts from invalid rows {invalid}"
+        per_slice = decoder.header.rows_per_slice
+        for outcome in decoder.slices:
+            if outcome.end != "whole":
+                first = outcome.index * per_slice
+                self.map_pending.update(range(first, min(first + per_slice, rows)))
 
     def first_mb_difference(self, seen, result):
         """The first MB whose decoded syntax differs between the block's packets and the model's decisions."""
         decoder = copy.deepcopy(self.link_model.decoder)
         try:
-            decoder.decode_frame(seen)
+            decoder.decode_frame(seen, partial=True)
         except link_decoder.LinkError as error:
             return f"and the model decoder refuses the block's packets: {error}"
-        modes = iter(decoder.modes)
-        for index, (mb_type, decision) in enumerate(zip(decoder.mb_types, result.decisions)):
-            seen_modes = tuple(next(modes)) if mb_type == link.MB_INTRA else None
+        for index, (mb, decision) in enumerate(zip(decoder.mbs, result.decisions)):
+            mb_type = None if mb is None else mb.mb_type
+            seen_modes = tuple(mb.modes) if mb_type == link.MB_INTRA else None
             wanted_modes = tuple(decision.modes) if decision.mb_type == link.MB_INTRA else None
             if mb_type != decision.mb_type or seen_modes != wanted_modes:
                 return (f"first at MB {index} ({decision.x}, {decision.y}): type {mb_type} modes {seen_modes}, "
@@ -751,7 +1111,7 @@ class LinkTest(VencTest):
         modes = f" modes {decision.modes}" if decision.type_name == "intra" else ""
         return f"model decision {decision.type_name}{modes} mv {decision.mv}"
 
-    async def finish_link(self, result, first, label):
+    async def finish_link(self, result, first, label, quiet=True):
         """Wait for the frame's records to be taken and its packets to leave, failing once nothing moves."""
         wanted = first + len(result.packets)
         progress = None
@@ -768,14 +1128,16 @@ class LinkTest(VencTest):
                     f"{label}: nothing moved for {STALL_LIMIT} cycles with {len(self.bs.packets) - first} of "
                     f"{len(result.packets)} packets out, model {'rejects' if result.rejected else 'accepts'}, "
                     f"EVENT {self.describe_events(event)}, STATUS 0x{status:02x}")
+        if not quiet:
+            return
         if result.rejected:
             await ClockCycles(self.dut.clk, 50)
         else:
             await self.wait_quiet()
 
-    async def check_link_frame(self, spec, outcome, packets, status, snapshot, bursts_before, responses_before,
-                               label):
+    async def check_link_frame(self, spec, outcome, packets, status, plan, label):
         result = outcome.result
+        snapshot, scribble = plan.snapshot, plan.scribble
         columns, rows = spec.grid()
         seen = [(packet.tuser, packet.data) for packet in packets]
         check_link_packets(seen, result.frame_num, label)
@@ -784,14 +1146,17 @@ class LinkTest(VencTest):
                 f"{label}: slice {(tuser >> 20) & 0x1FF} has {8 * len(data)} bits, budget {spec.budget}"
 
         # reference writes
-        bursts = len(self.store.bursts) - bursts_before
-        responses = len(self.store.responses) - responses_before
-        assert bursts == 2 * columns * rows, f"{label}: {bursts} bursts, expected {2 * columns * rows}"
+        bursts = (plan.bursts_after or len(self.store.bursts)) - plan.bursts_before
+        responses = (plan.responses_after or len(self.store.responses)) - plan.responses_before
+        written = sum(result.written)
+        assert bursts == 2 * written, f"{label}: {bursts} bursts, expected {2 * written}"
         assert responses == bursts, f"{label}: frame closed with {responses} of {bursts} responses accepted"
-        assert not self.store.pending(), f"{label}: {self.store.pending()} bursts never issued"
-        assert bool(status & STATUS_REF_BUF) == bool(outcome.buffer), \
-            f"{label}: STATUS.REF_BUF {int(bool(status & STATUS_REF_BUF))}, the frame wrote buffer {outcome.buffer}"
-        assert not status & STATUS_INTRA_REQ, f"{label}: STATUS.INTRA_REQ still set after an accepted frame"
+        if status is not None:
+            assert not self.store.pending(), f"{label}: {self.store.pending()} bursts never issued"
+            assert bool(status & STATUS_REF_BUF) == bool(outcome.buffer), \
+                f"{label}: STATUS.REF_BUF {int(bool(status & STATUS_REF_BUF))}, the frame wrote buffer " \
+                f"{outcome.buffer}"
+            assert not status & STATUS_INTRA_REQ, f"{label}: STATUS.INTRA_REQ still set after an accepted frame"
 
         # packets against the model, and the drift-free invariant on the block's own packets
         failures = []
@@ -803,27 +1168,41 @@ class LinkTest(VencTest):
         except link_decoder.LinkError as error:
             failures.append(f"the model decoder refuses the packets: {error}")
             decoded = self.link_model.decode(result.packets)
-        difference = first_plane_difference(stored, decoded)
+        decoder = self.link_model.decoder
+        failures += slice_differences(result, decoder)
+        counted = decodable_positions(result, decoder)
+        difference = first_plane_difference(stored, decoded, counted)
         if difference is not None:
             failures.append(f"frame store against the model decoder: {difference}, "
                             f"{self.describe_mb(result, difference)}")
-        difference = first_plane_difference(self.link_model.reconstruction(result), decoded)
+        difference = first_plane_difference(self.link_model.reconstruction(result), decoded, counted)
         if difference is not None:
             failures.append(f"model encoder against model decoder: {difference}")
+        difference = first_plane_difference(stored, self.link_model.reconstruction(result), result.written)
+        if difference is not None:
+            failures.append(f"frame store against the model encoder: {difference}")
+        untouched = [not flag for flag in result.written]
+        difference = first_plane_difference(stored, scribble, untouched)
+        if difference is not None:
+            failures.append(f"a tile of a dropped MB was written: {difference}")
         assert not failures, f"{label}: " + "; ".join(failures)
         if snapshot is not None:
             difference = first_plane_difference(
                 self.store.planes(self.written_layout, self.written, columns, rows), snapshot)
             assert difference is None, f"{label}: the reference buffer changed while the frame ran: {difference}"
+        self.check_regions(decoder, result, label)
 
-        # registers
-        fb_bound = await self.read_reg(regs.FB_BOUND)
-        assert fb_bound == result.fb_bound, f"{label}: FB_BOUND {fb_bound}, model {result.fb_bound}"
-        slice_bits = await self.read_reg(regs.SLICE_BITS)
-        assert slice_bits == result.slice_bits[-1], \
-            f"{label}: SLICE_BITS {slice_bits}, model {result.slice_bits[-1]} for the last slice"
-        packed = int.from_bytes(seen[-1][1][-8:-4], "big")
-        assert packed == -(-slice_bits // 8), f"{label}: {packed} data bytes in the last slice, SLICE_BITS {slice_bits}"
+        # registers, unless the next frame has started
+        if status is not None:
+            fb_bound = await self.read_reg(regs.FB_BOUND)
+            assert fb_bound == result.fb_bound, f"{label}: FB_BOUND {fb_bound}, model {result.fb_bound}"
+            slice_bits = await self.read_reg(regs.SLICE_BITS)
+            assert slice_bits == result.slice_bits[-1], \
+                f"{label}: SLICE_BITS {slice_bits}, model {result.slice_bits[-1]} for the last slice"
+        if result.slices[-1].kind != "parity":
+            packed = int.from_bytes(seen[-1][1][-8:-4], "big")
+            assert packed == -(-result.slice_bits[-1] // 8), \
+                f"{label}: {packed} data bytes in the last slice, model SLICE_BITS {result.slice_bits[-1]}"
 
         decisions = self.link_model.decisions(result)
         assert len(decisions) == columns * rows, f"{label}: {len(decisions)} decisions for {columns * rows} MBs"
@@ -833,7 +1212,9 @@ class LinkTest(VencTest):
         if intra_frame:
             kinds = Counter(decision.kind for decision in decisions)
             assert not kinds["skip"] and not kinds["inter"], f"{label}: an intra frame has {dict(kinds)}"
-        assert status == self.encoder.status(), f"{label}: STATUS 0x{status:08x}, model 0x{self.encoder.status():08x}"
+        if status is not None:
+            assert status == self.encoder.status(), \
+                f"{label}: STATUS 0x{status:08x}, model 0x{self.encoder.status():08x}"
         self.coverage.add(decisions)
         self.written = outcome.buffer
         self.written_layout = spec.layout
@@ -855,11 +1236,11 @@ class LinkModel:
         self.link = link
         self.decoder = link_decoder.LinkDecoder()
 
-    def encode(self, test, spec):
-        return test.encoder.encode_frame(spec.desc(), copy.deepcopy(test.qt), spec.records)
+    def encode(self, test, spec, **options):
+        return test.encoder.encode_frame(spec.desc(), copy.deepcopy(test.qt), spec.records, **options)
 
     def decode(self, packets):
-        return self.decoder.decode_frame(packets)
+        return self.decoder.decode_frame(packets, partial=True)
 
     def reconstruction(self, result):
         return result.reconstruction

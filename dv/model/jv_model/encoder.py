@@ -21,6 +21,7 @@ ROW_END_RESERVE = 31
 FRAME_NUM_MASK = 0xFFFF
 # the first frame after reset is numbered 0
 FIRST_FRAME_NUMBER = 0
+REF_MAP_ROWS = 136
 
 PKT_JPEG_HEADER = 0
 PKT_JPEG_SLICE = 1
@@ -130,7 +131,11 @@ class FrameResult:
     whole MBs, decisions, one link.MbDecision per MB, the table-set
     identifier, whether its header carried code lengths, whether it was
     coded as an intra frame and the reference buffer it wrote. Its
-    mcu_kinds name the MB types and mcu_bits hold each MB's b.
+    mcu_kinds name the MB types and mcu_bits hold each MB's b. slices holds
+    what became of each slice (link.SliceOutcome), written whether each MB
+    went to the reference buffer, marked_rows the rows that the frame's own
+    slices marked pending invalid, and ref_valid the reference map that the
+    frame was decided against.
     """
 
     frame_num: int
@@ -161,6 +166,10 @@ class FrameResult:
     lengths_carried: bool = False
     intra_frame: bool = False
     ref_buf: int | None = None
+    slices: list = field(default_factory=list)
+    written: list = field(default_factory=list)
+    marked_rows: list = field(default_factory=list)
+    ref_valid: list = field(default_factory=list)
 
     @property
     def link_packets(self):
@@ -348,6 +357,9 @@ class Encoder:
         self.ref_buf = 0
         self.ref_written = False
         self.reference = None
+        # link reference map: every row invalid after reset, nothing pending
+        self.ref_valid = [False] * REF_MAP_ROWS
+        self.pending_rows = set()
 
     @staticmethod
     def empty_histogram():
@@ -469,16 +481,18 @@ class Encoder:
 
     # coding
 
-    def encode_frame(self, desc, qt_banks, record_list, parity_fail=None):
+    def encode_frame(self, desc, qt_banks, record_list, parity_fail=None, **link_options):
         """Code one frame from its records, up to but not including the next start-of-frame record.
 
         parity_fail=(table, symbol) makes the first look-up of that entry in the
         frame fail its parity check. A descriptor with mode 1 is a link frame,
-        coded by link.encode_frame.
+        coded by link.encode_frame, which also takes link_options.
         """
         if int(desc["mode"]) == MODE_LINK:
             from . import link
-            return link.encode_frame(self, desc, qt_banks, record_list, parity_fail)
+            return link.encode_frame(self, desc, qt_banks, record_list, parity_fail, **link_options)
+        if link_options:
+            raise ValueError(f"options {sorted(link_options)} apply to link frames only")
         desc = FrameDesc.from_dict(desc)
         frame_num = self.start_frame()
         self.select_set(desc)

@@ -6,7 +6,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import dct, huffman, records
-from .encoder import FrameResult, Symbol, block_symbols, extra_bits, symbol_bits, tuser
+from .encoder import (RECORD_EVENTS, REF_MAP_ROWS, FrameResult, IntakeRecord, Job, Symbol, block_symbols, extra_bits,
+                      symbol_bits, tuser)
 from .link_intra import LUMA_BLOCKS, code_block, intra_candidate
 from .regs import MODE_LINK
 
@@ -100,7 +101,10 @@ class MbDecision:
     empty when the guard forced the fallback (forced). fallback_event is
     True where EVENT.FALLBACK is raised. mv is the record's vector, mvd the
     vector difference that an inter MB codes, and modes the intra candidate's
-    luma modes. A fill MB has type 3 and fill set.
+    luma modes. A position after the end of its slice is dropped and has no
+    type, bits or reconstruction. skip_ok and inter_ok are the MB's region
+    checks against the reference map, table_set names the set whose lengths
+    it was decided with, and symbols lists its symbols in coding order.
     """
 
     x: int
@@ -116,11 +120,49 @@ class MbDecision:
     mvd: tuple = (0, 0)
     forced: bool = False
     fallback_event: bool = False
-    fill: bool = False
+    dropped: bool = False
+    skip_ok: bool = True
+    inter_ok: bool = True
+    table_set: str = ""
+    symbols: list = field(default_factory=list)
 
     @property
     def type_name(self):
-        return "fill" if self.fill else TYPE_NAMES[self.mb_type]
+        return "drop" if self.dropped else TYPE_NAMES[self.mb_type]
+
+
+@dataclass
+class SliceOutcome:
+    """What became of one slice of a link frame.
+
+    coded is the number of MBs taken from records, from the slice's first MB
+    on; the slice ended early when it is below size. whole_mbs counts the MBs
+    whose symbols all left in the packet, fewer than coded when a look-up
+    failed parity at MB parity_at. set_id is the identifier in its header.
+    """
+
+    index: int
+    first: int
+    size: int
+    coded: int
+    set_id: int = 0
+    whole_mbs: int = 0
+    parity_at: int | None = None
+    bits: int = 0
+
+    @property
+    def kind(self):
+        if self.parity_at is not None:
+            return "parity"
+        if self.coded == self.size:
+            return "whole"
+        return "ended" if self.coded else "empty"
+
+    def positions(self):
+        return range(self.first, self.first + self.size)
+
+    def rows(self, columns):
+        return range(self.first // columns, (self.first + self.size - 1) // columns + 1)
 
 
 @dataclass
@@ -272,7 +314,7 @@ def block_tables(index):
     return huffman.TABLE_DC_CHROMA, huffman.TABLE_AC_CHROMA
 
 
-def mb_symbols(mb_type, quantized=None, modes=None, mvd=None, fill=False):
+def mb_symbols(mb_type, quantized=None, modes=None, mvd=None):
     """Symbols of an MB; quantized holds six 8x8 blocks in natural order."""
     symbols = [Symbol(huffman.TABLE_SIDE, mb_type)]
     if mb_type == MB_SKIP:
@@ -285,9 +327,6 @@ def mb_symbols(mb_type, quantized=None, modes=None, mvd=None, fill=False):
         symbols += [Symbol(huffman.TABLE_SIDE, SIDE_MODE + mode) for mode in modes]
     for index in range(6):
         dc_table, ac_table = block_tables(index)
-        if fill:
-            symbols += [Symbol(dc_table, 0), Symbol(ac_table, huffman.EOB)]
-            continue
         # the predictor is 0, so q(0) itself is coded
         block = np.asarray(quantized[index]).reshape(64)
         symbols += block_symbols(block, 0, dc_table, ac_table, mb_type != MB_FALLBACK)
@@ -309,15 +348,30 @@ def residual_candidate(source, prediction, qtables, dc_only=False):
     return list(luma) + list(chroma), planes_of(list(luma_rebuilt) + list(chroma_rebuilt))
 
 
-def candidates(job, state, desc, qtables, frame_planes, mb_x, mb_y, top_ok, intra_frame, predictor):
-    """Every candidate of a non-fill MB with its b, D and J."""
+def region_rows(mb_y, mv_y, rows):
+    """MB rows of the reference that the luma prediction of an MB in row mb_y reads."""
+    last = 16 * rows - 1
+    top = min(max(16 * mb_y + mv_y, 0), last) // 16
+    bottom = min(max(16 * mb_y + 15 + mv_y, 0), last) // 16
+    return range(top, bottom + 1)
+
+
+def region_checks(valid, mb_y, mv, rows):
+    """(skip passes, inter passes) against the reference map valid, one flag per MB row."""
+    return bool(valid[mb_y]), all(valid[row] for row in region_rows(mb_y, mv[1], rows))
+
+
+def candidates(job, table_set, desc, qtables, frame_planes, mb_x, mb_y, top_ok, intra_frame, predictor,
+               checks=(True, True)):
+    """Every candidate of an MB with its b, D and J; checks are the region checks of skip and inter."""
     source, prediction, colocated, mv = job.blocks
-    table_set = state.current
+    skip_ok, inter_ok = checks
     found = []
 
     if not intra_frame:
-        found.append(Candidate(MB_SKIP, mb_symbols(MB_SKIP), 0, colocated, 0))
-        if vector_allowed(desc, mv):
+        if skip_ok:
+            found.append(Candidate(MB_SKIP, mb_symbols(MB_SKIP), 0, colocated, 0))
+        if inter_ok and vector_allowed(desc, mv):
             quantized, rebuilt = residual_candidate(source, prediction, qtables)
             mvd = (mv[0] - predictor[0], mv[1] - predictor[1])
             found.append(Candidate(MB_INTER, mb_symbols(MB_INTER, quantized, mvd=mvd), 0, rebuilt, 0,
@@ -419,17 +473,32 @@ class LinkPacker:
         return with_crc(body)
 
 
-def pack(state, packer, symbols, parity_fail):
-    """Look up, count and pack the symbols of one MB; False when a look-up fails parity."""
-    for symbol in symbols:
-        if parity_fail is not None and (symbol.table, symbol.value) == tuple(parity_fail):
-            return False
-        code, length = state.current[symbol.table].lookup(symbol.value)
-        if state.counting:
-            counts = state.histogram[symbol.table]
-            counts[symbol.value] = min(counts[symbol.value] + 1, huffman.HIST_SATURATE)
+def parity_entries(parity_fail):
+    """Entries (table, symbol) that fail parity, from one entry or a collection of them."""
+    if parity_fail is None:
+        return frozenset()
+    items = tuple(parity_fail)
+    if len(items) == 2 and all(isinstance(item, (int, np.integer)) for item in items):
+        return frozenset({(int(items[0]), int(items[1]))})
+    return frozenset((int(table), int(symbol)) for table, symbol in items)
+
+
+def pack(packer, symbols, table_set, failing=frozenset()):
+    """Look up and pack the symbols of one MB; the index of the first look-up that fails parity, or None."""
+    for index, symbol in enumerate(symbols):
+        if (symbol.table, symbol.value) in failing:
+            return index
+        code, length = table_set[symbol.table].lookup(symbol.value)
         packer.put((code << symbol.extra_len) | symbol.extra, length + symbol.extra_len)
-    return True
+    return None
+
+
+def count_symbols(state, symbols):
+    if not state.counting:
+        return
+    for symbol in symbols:
+        counts = state.histogram[symbol.table]
+        counts[symbol.value] = min(counts[symbol.value] + 1, huffman.HIST_SATURATE)
 
 
 # frames
@@ -454,19 +523,116 @@ def check_frame(state, desc, qtables, result):
     return None
 
 
-def encode_frame(state, desc, qt_banks, record_list, parity_fail=None):
+@dataclass
+class LinkIntake:
+    """A link frame's records as jv_mbuf takes them.
+
+    blocks maps each position taken from a record to (source, prediction,
+    co-located, vector); coded counts the MBs taken in each slice, always
+    from the slice's first MB on. log holds one IntakeRecord per record.
+    """
+
+    blocks: dict
+    coded: list
+    events: Counter
+    log: list
+    cut_short: bool
+
+
+def link_intake(parsed, columns, rows, rows_per_slice):
+    """Record handling of the specification, section "Errors in the link mode"."""
+    total = columns * rows
+    slice_size = rows_per_slice * columns
+    slice_count = -(-rows // rows_per_slice)
+    blocks = {}
+    log = []
+    position = 0
+    ended_at = None
+
+    def slice_end(index):
+        return min((index + 1) * slice_size, total)
+
+    def end_slice():
+        # the open slice ends after the MB before the next position
+        nonlocal position, ended_at
+        ended_at = position
+        position = slice_end(position // slice_size)
+
+    def take(record, events):
+        nonlocal position
+        if len(record.beats) < RECORD_BEATS:
+            events["SHORT_REC"] += 1
+            end_slice()
+        elif len(record.beats) > RECORD_BEATS:
+            events["LONG_REC"] += 1
+            end_slice()
+        else:
+            blocks[position] = unpack_record(record.beats)
+            position += 1
+
+    for record in parsed:
+        events = Counter()
+        address = record.mcu_y * columns + record.mcu_x
+        inside = record.mcu_x < columns and record.mcu_y < rows
+        if position >= total:
+            events["EXTRA_REC"] += 1
+        elif inside and address == position:
+            take(record, events)
+        elif inside and address > position:
+            events["ORDER"] += 1
+            open_slice, record_slice = position // slice_size, address // slice_size
+            end_slice()
+            if record_slice > open_slice and address == record_slice * slice_size:
+                position = address
+                take(record, events)
+            elif record_slice > open_slice:
+                position = slice_end(record_slice)
+        elif not (inside and ended_at is not None and ended_at <= address < position):
+            events["ORDER"] += 1
+        log.append(IntakeRecord(events, position))
+
+    coded = []
+    for index in range(slice_count):
+        first = index * slice_size
+        count = sum(1 for taken in range(first, slice_end(index)) if taken in blocks)
+        if any(taken not in blocks for taken in range(first, first + count)):
+            raise AssertionError(f"slice {index}: the taken MBs are not a prefix of the slice")
+        coded.append(count)
+    cut_short = position < total
+    events = Counter()
+    for entry in log:
+        events.update(entry.events)
+    if cut_short:
+        events["CUT_SHORT"] += 1
+    return LinkIntake(blocks, coded, events, log, cut_short)
+
+
+def mark_rows(state, rows):
+    """MB rows marked pending invalid; they leave the map at the next accepted link frame start."""
+    state.pending_rows.update(int(row) for row in rows)
+
+
+def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_from=None, lost_rows=()):
     """Code one link frame (descriptor mode 1) with the cross-frame state of an encoder.Encoder.
 
     record_list holds the frame's 73-beat records (make_link_record), the
     first with sof set. Returns an encoder.FrameResult whose packets are
     (TUSER, bytes), the frame header first and then one per slice, and which
-    also holds reconstruction, decisions, slice_bits and events (see
-    FrameResult). In a frame ended by a parity error, the reconstruction holds
-    only the MBs before the failing one.
-    parity_fail=(table, symbol) makes the first look-up of that entry fail.
+    also holds reconstruction, decisions, slices (SliceOutcome), written
+    (per position, whether the MB goes to the reference buffer), slice_bits
+    and events.
+
+    parity_fail names the entries (table, symbol) of the frame's table set
+    whose stored parity is wrong, one entry or a collection. When the frame
+    header carries the code lengths, the header reads them and the frame
+    ends after it. Otherwise every look-up of such an entry in a slice that
+    uses the frame's set fails and truncates that slice. Which later slice
+    first uses the default set depends on the timing of the pipeline, so the
+    caller gives it as default_from, the slice index, for example from the
+    block's slice headers; it must come after the first failing slice.
+    lost_rows are MB rows marked by write error responses during the frame.
     """
-    desc_dict = desc
-    desc = LinkDesc.from_dict(desc_dict)
+    desc = LinkDesc.from_dict(desc)
     frame_num = state.start_frame()
     state.select_set(desc)
     state.counting = desc.adapt
@@ -489,7 +655,8 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None):
         result.events["REJECT"] = 1
         result.events["EXTRA_REC"] = len(parsed)
         return result
-    if parity_fail is not None and state.current.name == "default":
+    failing = parity_entries(parity_fail)
+    if failing and state.current.name == "default":
         raise ValueError("the default set cannot fail parity")
 
     # cross-frame state of an accepted frame
@@ -502,6 +669,9 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None):
     result.ref_buf = state.ref_buf
     result.lengths_carried = not state.link_header_carried
     state.link_header_carried = True
+    state.ref_valid = [row not in state.pending_rows for row in range(REF_MAP_ROWS)]
+    state.pending_rows = set()
+    result.ref_valid = list(state.ref_valid)
 
     result.qtables = qtables
     columns, rows = records.mcu_grid(desc.width, desc.height, records.CHROMA_420)
@@ -509,45 +679,91 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None):
     header = header_packet(frame_num, desc, qtables, state.set_id, state.current, result.lengths_carried)
     result.packets.append((tuser(PKT_LINK_HEADER, frame_num, 0), header))
 
-    jobs, log, cut_short, records_end = state.intake(parsed, columns, rows, desc.chroma, RECORD_BEATS,
-                                                     unpack_record)
+    intake = link_intake(parsed, columns, rows, desc.rows_per_slice)
+    if result.lengths_carried and failing:
+        header_abort(state, desc, result, intake)
+        mark_rows(state, lost_rows)
+        return result
+
     rebuilt = {
         "Y": np.zeros((16 * rows, 16 * columns), dtype=np.int64),
         "Cb": np.zeros((8 * rows, 8 * columns), dtype=np.int64),
         "Cr": np.zeros((8 * rows, 8 * columns), dtype=np.int64),
     }
-    abort_position = code_slices(state, desc, qtables, jobs, rebuilt, result, parity_fail)
+    code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_from)
     result.reconstruction = {name: plane.astype(np.uint8) for name, plane in rebuilt.items()}
+    for name in RECORD_EVENTS:
+        result.events[name] = intake.events[name]
+    result.events["FRAME_DONE"] = 1
+    state.reference = result.reconstruction
 
-    record_events = Counter()
-    for entry in log:
-        record_events.update(entry.events)
-    if cut_short:
-        record_events["CUT_SHORT"] += 1
-    if abort_position is None:
-        for name in ("SHORT_REC", "LONG_REC", "ORDER", "CUT_SHORT", "EXTRA_REC"):
-            result.events[name] = record_events[name]
-        result.events["FRAME_DONE"] = 1
-        state.reference = result.reconstruction
-    else:
-        state.abort_events(result, log, abort_position, cut_short, records_end, len(jobs))
-        state.intra_request = True
-        state.reference = None
+    marked = set()
+    for outcome in result.slices:
+        if outcome.kind != "whole":
+            marked.update(outcome.rows(columns))
+    result.marked_rows = sorted(marked)
+    mark_rows(state, marked)
+    mark_rows(state, lost_rows)
+    if result.events["PARITY"]:
+        # the default set is current from the next frame start, as after any parity error
+        state.parity_pending = True
 
     if desc.adapt:
         state.build(result)
     return result
 
 
-def code_slices(state, desc, qtables, jobs, rebuilt, result, parity_fail):
-    """Decide, pack and reconstruct every MB; returns the abort position or None."""
+def header_abort(state, desc, result, intake):
+    """A frame whose header failed parity while reading the code lengths: no slice packet follows.
+
+    The records that reached the intake before the abort are handled as
+    usual and the rest are discarded with EXTRA_REC, so record events are
+    ranges; events holds the case of an abort seen at once.
+    """
+    result.aborted = True
+    result.events["PARITY"] = 1
+    log = intake.log
+    outcomes = []
+    for handled in range(len(log) + 1):
+        counts = Counter()
+        for entry in log[:handled]:
+            counts.update(entry.events)
+        counts["EXTRA_REC"] += len(log) - handled
+        outcomes.append(counts)
+        if handled == len(log) and intake.cut_short:
+            late = Counter(counts)
+            late["CUT_SHORT"] += 1
+            outcomes.append(late)
+    for name in RECORD_EVENTS:
+        values = [outcome[name] for outcome in outcomes]
+        result.events[name] = outcomes[0][name]
+        result.event_ranges[name] = (min(values), max(values))
+    result.event_ranges["FALLBACK"] = (0, len(intake.blocks))
+    state.intra_request = True
+    state.parity_pending = True
+    state.reference = None
+    if desc.adapt:
+        state.build(result)
+
+
+def code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_from):
+    """Decide, pack and reconstruct every MB taken from a record."""
     columns, rows = result.columns, result.rows
     spare = desc.budget - SLICE_RESERVE
-    bound = result.fb_current
+    frame_set, frame_id = state.current, state.set_id
+    valid = state.ref_valid
+    first_failure = None
 
     for slice_index, first_row in enumerate(range(0, rows, desc.rows_per_slice)):
-        slice_rows = min(desc.rows_per_slice, rows - first_row)
-        slice_mbs = slice_rows * columns
+        on_default = default_from is not None and slice_index >= default_from
+        if on_default and first_failure is None:
+            raise ValueError(f"slice {slice_index} uses the default set, and no earlier slice failed parity")
+        table_set = huffman.DEFAULT_SET if on_default else frame_set
+        slice_failing = frozenset() if on_default else failing
+        bound = fallback_bound(table_set)
+        slice_mbs = min(desc.rows_per_slice, rows - first_row) * columns
+        outcome = SliceOutcome(slice_index, first_row * columns, slice_mbs, intake.coded[slice_index],
+                               0 if on_default else frame_id)
         packer = LinkPacker()
         used = 0
         for j in range(slice_mbs):
@@ -555,70 +771,77 @@ def code_slices(state, desc, qtables, jobs, rebuilt, result, parity_fail):
             mb_y, mb_x = divmod(position, columns)
             if mb_x == 0:
                 predictor = (0, 0)
-            job = jobs[position]
-            if job.blocks is None:
-                symbols = mb_symbols(MB_FALLBACK, fill=True)
-                chosen = Candidate(MB_FALLBACK, symbols, symbol_bits(symbols, state.current),
-                                   {"Y": np.full((16, 16), 128), "Cb": np.full((8, 8), 128),
-                                    "Cr": np.full((8, 8), 128)}, 0)
-                decision = MbDecision(mb_x, mb_y, MB_FALLBACK, chosen.bits, fill=True)
-            else:
-                found = candidates(job, state, desc, qtables, rebuilt, mb_x, mb_y, mb_y > first_row,
-                                   result.intra_frame, predictor)
-                chosen, allowed, forced, event = decide(found, spare, used, slice_mbs - j, bound)
-                mv = job.blocks[3]
-                intra = next(candidate for candidate in found if candidate.mb_type == MB_INTRA)
-                decision = MbDecision(
-                    mb_x, mb_y, chosen.mb_type, chosen.bits, chosen.distortion,
-                    costs={candidate.mb_type: candidate.cost for candidate in found},
-                    candidate_bits={candidate.mb_type: candidate.bits for candidate in found},
-                    allowed=allowed, modes=intra.modes, mv=mv,
-                    mvd=(mv[0] - predictor[0], mv[1] - predictor[1]), forced=forced, fallback_event=event)
-                if event:
-                    result.events["FALLBACK"] += 1
-                    result.fallback_mcus.append((mb_x, mb_y))
+            if j >= outcome.coded:
+                result.decisions.append(MbDecision(mb_x, mb_y, None, 0, dropped=True))
+                result.mcu_kinds.append("drop")
+                result.mcu_bits.append(0)
+                result.quantized.append([np.zeros(64, dtype=np.int64)] * 6)
+                result.written.append(False)
+                continue
+
+            job = Job(position, intake.blocks[position])
+            mv = job.blocks[3]
+            checks = region_checks(valid, mb_y, mv, rows)
+            found = candidates(job, table_set, desc, qtables, rebuilt, mb_x, mb_y, mb_y > first_row,
+                               result.intra_frame, predictor, checks)
+            chosen, allowed, forced, event = decide(found, spare, used, slice_mbs - j, bound)
+            intra = next(candidate for candidate in found if candidate.mb_type == MB_INTRA)
+            decision = MbDecision(
+                mb_x, mb_y, chosen.mb_type, chosen.bits, chosen.distortion,
+                costs={candidate.mb_type: candidate.cost for candidate in found},
+                candidate_bits={candidate.mb_type: candidate.bits for candidate in found},
+                allowed=allowed, modes=intra.modes, mv=mv,
+                mvd=(mv[0] - predictor[0], mv[1] - predictor[1]), forced=forced, fallback_event=event,
+                skip_ok=checks[0], inter_ok=checks[1], table_set=table_set.name, symbols=chosen.symbols)
+            if event:
+                result.events["FALLBACK"] += 1
+                result.fallback_mcus.append((mb_x, mb_y))
             used += chosen.bits
             result.decisions.append(decision)
             result.mcu_kinds.append(decision.type_name)
             result.mcu_bits.append(chosen.bits)
+            count_symbols(state, chosen.symbols)
 
-            if not pack(state, packer, chosen.symbols, parity_fail):
-                result.packets.append((tuser(PKT_LINK_SLICE, result.frame_num, slice_index),
-                                       packer.close(result.frame_num, slice_index, state.set_id)))
-                result.aborted = True
-                result.abort_position = position
-                result.events["PARITY"] = 1
-                state.parity_pending = True
-                return position
+            if outcome.parity_at is None:
+                if pack(packer, chosen.symbols, table_set, slice_failing) is None:
+                    outcome.whole_mbs += 1
+                else:
+                    outcome.parity_at = position
+                    result.events["PARITY"] += 1
+                    first_failure = slice_index if first_failure is None else first_failure
 
             quantized = chosen.quantized if chosen.quantized is not None else [np.zeros((8, 8), np.int64)] * 6
             result.quantized.append([np.asarray(block).reshape(64) for block in quantized])
             for name, size in (("Y", 16), ("Cb", 8), ("Cr", 8)):
                 area = (slice(size * mb_y, size * mb_y + size), slice(size * mb_x, size * mb_x + size))
                 rebuilt[name][area] = chosen.reconstruction[name]
-            predictor = job.blocks[3] if chosen.mb_type == MB_INTER else (0, 0)
+            result.written.append(True)
+            predictor = mv if chosen.mb_type == MB_INTER else (0, 0)
 
+        outcome.bits = used
+        result.slices.append(outcome)
         result.slice_bits.append(used)
         result.packets.append((tuser(PKT_LINK_SLICE, result.frame_num, slice_index),
-                               packer.close(result.frame_num, slice_index, state.set_id)))
-    return None
+                               packer.close(result.frame_num, slice_index, outcome.set_id)))
 
 
 def reference_writes(result, desc):
     """Bursts of an accepted link frame as (address, beats), in issue order.
 
-    Luma tile then chroma tile of every MB in coding order, at the addresses
-    of the specification, section "Reference frame in memory"; beats are
-    128-bit integers with the first sample in bits 7:0.
+    Luma tile then chroma tile of every MB written, in coding order, at the
+    addresses of the specification, section "Reference frame in memory";
+    beats are 128-bit integers with the first sample in bits 7:0.
     """
     desc = LinkDesc.from_dict(desc)
     base = desc.ref_base[result.ref_buf] << 8
     mask = (1 << 40) - 1
     bursts = []
-    for mb_y in range(result.rows):
-        for mb_x in range(result.columns):
-            luma, cb, cr = mb_parts(result.reconstruction, mb_x, mb_y)
-            bursts.append(((base + mb_y * desc.ref_stride + 256 * mb_x) & mask, records.pack_samples(luma)))
-            chroma_address = base + desc.ref_chroma + mb_y * desc.ref_stride // 2 + 128 * mb_x
-            bursts.append((chroma_address & mask, records.pack_samples(cb) + records.pack_samples(cr)))
+    for position, written in enumerate(result.written):
+        if not written:
+            continue
+        mb_y, mb_x = divmod(position, result.columns)
+        luma, cb, cr = mb_parts(result.reconstruction, mb_x, mb_y)
+        bursts.append(((base + mb_y * desc.ref_stride + 256 * mb_x) & mask, records.pack_samples(luma)))
+        chroma_address = base + desc.ref_chroma + mb_y * desc.ref_stride // 2 + 128 * mb_x
+        bursts.append((chroma_address & mask, records.pack_samples(cb) + records.pack_samples(cr)))
     return bursts

@@ -95,6 +95,22 @@ class FrameHeader:
 
 
 @dataclass
+class DecodedSlice:
+    """What a slice packet held: its set, the MBs decoded whole from its first MB on, and how it ended.
+
+    end is "whole" when every MB of the slice was decoded, "ended" when the
+    data stopped cleanly after fewer MBs (an empty slice included), and
+    "truncated" when the data stopped inside an MB.
+    """
+
+    index: int
+    set_id: int
+    mbs: int
+    end: str
+    bits: int
+
+
+@dataclass
 class DecodedMb:
     """One decoded MB: type, vector and its difference (inter), luma modes (intra), quantized blocks, bits."""
 
@@ -146,6 +162,11 @@ def check_crc(data, label):
         raise LinkError(f"{label}: CRC mismatch")
 
 
+def default_tables():
+    return [CodeTable.from_lengths({symbol: DEFAULT_SET[table].length[symbol] for symbol in alphabet})
+            for table, alphabet in enumerate(HEADER_ORDER)]
+
+
 class LinkDecoder:
     """Decoder of a link stream, one frame at a time, with its own reference frame.
 
@@ -155,14 +176,25 @@ class LinkDecoder:
     the code set that the last carried lengths defined and the reference for
     the next frame. slice_bits lists the MB data bits of each slice of the
     last frame, before padding, and mbs its DecodedMb records in raster order.
+
+    With partial set, a slice may hold fewer MBs than its rows, as a slice
+    that ended early, was emitted empty or was cut by a parity error does.
+    MBs that were not decoded are None in mbs, False in decoded, and are
+    concealed with the co-located MB of the reference (128 without one).
+    slices holds a DecodedSlice per slice. A slice may use the default set
+    (identifier 0) in a frame of another set, and every later slice of the
+    frame must then use it too.
     """
 
     def __init__(self):
         self.reference = None
         self.set_id = None
         self.tables = None
+        self.defaults = default_tables()
         self.slice_bits = []
         self.mbs = []
+        self.decoded = []
+        self.slices = []
         self.header = None
 
     # headers
@@ -227,7 +259,7 @@ class LinkDecoder:
             raise LinkError(f"{label}: frame number {int.from_bytes(data[3:5], 'big')}")
         if int.from_bytes(data[5:7], "big") != index:
             raise LinkError(f"{label}: slice index {int.from_bytes(data[5:7], 'big')}")
-        if data[7] != header.set_id:
+        if data[7] not in (header.set_id, 0):
             raise LinkError(f"{label}: table set {data[7]} in a frame of set {header.set_id}")
         length = int.from_bytes(data[-8:-4], "big")
         if length != len(data) - 8 - TRAILER:
@@ -238,7 +270,7 @@ class LinkDecoder:
 
     # frames
 
-    def decode_frame(self, packets):
+    def decode_frame(self, packets, partial=False):
         """Decode one frame's packets; returns {Y, Cb, Cr} uint8 planes and keeps them as the reference."""
         datas = unpack_packets(packets)
         if not datas:
@@ -258,31 +290,74 @@ class LinkDecoder:
         }
         self.slice_bits = []
         self.mbs = []
+        self.decoded = []
+        self.slices = []
+        on_default = False
         for index in range(slices):
             user, data = datas[1 + index]
             reader = Reader(self.check_slice(data, header, index, user))
+            set_id = data[7]
+            if on_default and set_id != 0:
+                raise LinkError(f"slice {index}: set {set_id} after an earlier slice of the frame used the default")
+            on_default = set_id == 0
+            tables = self.defaults if set_id == 0 else self.tables
             first_row = index * header.rows_per_slice
+            end = "whole"
+            count = 0
             for mb_y in range(first_row, min(first_row + header.rows_per_slice, header.rows)):
                 vector = (0, 0)
                 for mb_x in range(header.columns):
-                    start = reader.position
-                    mb = self.decode_mb(reader)
-                    mb.bits = reader.position - start
+                    mb = None
+                    if end == "whole":
+                        mb, end = self.next_mb(reader, tables, partial)
                     self.mbs.append(mb)
+                    self.decoded.append(mb is not None)
+                    if mb is None:
+                        self.conceal(planes, mb_x, mb_y)
+                        continue
+                    count += 1
                     if mb.mb_type == 1:
                         mb.mv = (vector[0] + mb.mvd[0], vector[1] + mb.mvd[1])
                     self.rebuild(mb, planes, header, mb_x, mb_y, mb_y > first_row)
                     vector = mb.mv if mb.mb_type == 1 else (0, 0)
             self.slice_bits.append(reader.position)
-            rest = reader.bits[reader.position:]
-            if len(rest) >= 8 or not all(rest):
-                raise LinkError(f"slice {index}: {len(rest)} bits after the last MB, or padding not all ones")
+            self.slices.append(DecodedSlice(index, set_id, count, end, reader.position))
+            if end == "whole":
+                rest = reader.bits[reader.position:]
+                if len(rest) >= 8 or not all(rest):
+                    raise LinkError(f"slice {index}: {len(rest)} bits after the last MB, or padding not all ones")
         self.header = header
         self.reference = {name: plane.astype(np.uint8) for name, plane in planes.items()}
         return {name: plane.copy() for name, plane in self.reference.items()}
 
-    def decode_mb(self, reader):
-        side = self.tables[4]
+    def next_mb(self, reader, tables, partial):
+        """(MB, "whole") for the next MB, or (None, how the slice ended) when the data stops before it."""
+        rest = reader.bits[reader.position:]
+        if partial and len(rest) < 8 and all(rest):
+            return None, "ended"
+        start = reader.position
+        try:
+            mb = self.decode_mb(reader, tables)
+        except LinkError:
+            if not partial:
+                raise
+            reader.position = start
+            return None, "truncated"
+        mb.bits = reader.position - start
+        return mb, "whole"
+
+    def conceal(self, planes, mb_x, mb_y):
+        """Co-located samples of the reference for an MB that was not received, 128 without a reference."""
+        for name, size in (("Y", 16), ("Cb", 8), ("Cr", 8)):
+            area = (slice(size * mb_y, size * mb_y + size), slice(size * mb_x, size * mb_x + size))
+            if self.reference is not None and self.reference[name].shape == planes[name].shape:
+                planes[name][area] = self.reference[name][area]
+            else:
+                planes[name][area] = 128
+
+    def decode_mb(self, reader, tables=None):
+        tables = tables or self.tables
+        side = tables[4]
         mb_type = side.decode(reader)
         if mb_type > 3:
             raise LinkError(f"side symbol {mb_type} where an MB type is expected")
@@ -307,8 +382,8 @@ class LinkDecoder:
             mb.modes = tuple(modes)
         for index in range(6):
             chroma = index >= 4
-            mb.blocks.append(self.decode_block(reader, self.tables[2 if chroma else 0],
-                                               self.tables[3 if chroma else 1], mb_type == 3))
+            mb.blocks.append(self.decode_block(reader, tables[2 if chroma else 0],
+                                               tables[3 if chroma else 1], mb_type == 3))
         return mb
 
     @staticmethod

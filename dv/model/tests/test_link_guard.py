@@ -147,7 +147,8 @@ def test_largest_size_is_accepted():
     assert result.rejected
     result = state.encode_frame(dict(frame, budget=limit(4096, 2176, 1023, 151)), [[[2] * 64] * 2] * 2, [record])
     assert not result.rejected and result.events["CUT_SHORT"] == 1
-    assert result.mcu_kinds.count("fill") == 256 * 136 - 1
+    assert result.mcu_kinds.count("drop") == 256 * 136 - 1
+    assert [(outcome.kind, outcome.coded) for outcome in result.slices] == [("ended", 1)]
 
 
 @pytest.mark.parametrize("rows_per_slice", [1, 2, 3])

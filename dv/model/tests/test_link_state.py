@@ -1,12 +1,9 @@
 """State that link frames carry across frames: intra requests, reference buffers, table sets and errors."""
 
-import copy
 from collections import Counter
 
-import pytest
-
 from jv_model import dct, encoder, huffman, link, records, regs
-from jv_model.link_decoder import LinkDecoder, LinkError
+from jv_model.link_decoder import LinkDecoder
 from helpers import desc as jpeg_desc
 from test_link_sequences import Sequence, check_frame, link_banks, link_desc
 
@@ -175,71 +172,6 @@ def test_table_set_identifier_wraps_from_255_to_1(rng):
             frame = dict(frame, adapt=False)
     assert identifiers[:256] == list(range(256))
     assert identifiers[256:] == [1, 1]
-
-
-def test_parity_error_ends_the_frame(rng):
-    link_state = Link(rng, 4, 4)
-    state = link_state.state
-    link_state.frame(adapt=True)
-    link_state.frame(adapt=True)
-    assert state.set_id == 1
-
-    source, vectors = link_state.content.next_source((2, 0))
-    reference = link_state.decoder.reference
-    frame = link_desc(64, 64, 1, adapt=True)
-    frame_records = link.frame_records(source, reference, vectors)
-    clean = copy.deepcopy(state).encode_frame(frame, link_state.banks, frame_records)
-
-    # the MB type whose first use comes latest fails its look-up there
-    types = [decision.mb_type for decision in clean.decisions]
-    failing_type = max(set(types), key=types.index)
-    failing = types.index(failing_type)
-    assert failing > 0
-
-    ref_before = state.ref_buf
-    result = state.encode_frame(frame, link_state.banks, frame_records, parity_fail=(4, failing_type))
-    assert result.aborted and result.abort_position == failing
-    assert result.events["PARITY"] == 1 and result.events["FRAME_DONE"] == 0
-    assert len(result.packets) == 2 + failing // 4
-    assert result.ref_buf == 1 - ref_before
-    for data in result.link_packets[1:]:
-        assert data[:3] == b"\x4a\x56\x01"
-        assert int.from_bytes(data[-8:-4], "big") == len(data) - 16
-    with pytest.raises(LinkError):
-        LinkDecoder().decode_frame(result.packets)
-    assert state.intra_req and state.status() & regs.STATUS_INTRA_REQ
-
-    after = link_state.frame(adapt=True)
-    assert_intra(after)
-    assert (after.set_id, after.lengths_carried) == (0, True)
-    assert after.ref_buf == ref_before
-
-
-@pytest.mark.parametrize("rows_per_slice", [1, 2])
-def test_record_errors_become_fill_mbs(rng, rows_per_slice):
-    link_state = Link(rng, 4, 3)
-    link_state.frame()
-    source, vectors = link_state.content.next_source((2, 0))
-    reference = link_state.decoder.reference
-    clean = link.frame_records(source, reference, vectors)
-    sent = list(clean[:2])
-    sent.append(records.short(clean[2], 10))
-    sent.append(clean[3])
-    sent.append(records.overlong(clean[4], 2))
-    sent += clean[7:]
-    frame = link_desc(64, 48, rows_per_slice)
-    result = link_state.state.encode_frame(frame, link_state.banks, sent)
-    assert result.events["SHORT_REC"] == 1 and result.events["LONG_REC"] == 1 and result.events["ORDER"] == 1
-    fills = [index for index, kind in enumerate(result.mcu_kinds) if kind == "fill"]
-    assert fills == [2, 4, 5, 6]
-    for index in fills:
-        assert result.decisions[index].mb_type == 3
-        parts = link.mb_parts(result.reconstruction, index % 4, index // 4)
-        assert all((part == 128).all() for part in parts)
-    recon = link_state.decoder.decode_frame(result.packets)
-    for name in recon:
-        assert (recon[name] == result.reconstruction[name]).all()
-    assert [mb.bits for mb in link_state.decoder.mbs] == result.mcu_bits
 
 
 def test_reference_writes(rng):
