@@ -19,8 +19,11 @@ REPO = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(REPO / "dv" / "common"))
 from run_suites import read_suites, run_suite  # noqa: E402
 
-SUITES = ["top_regs", "top_frames", "top_review", "top_cover"]
-COVERAGE_ARGS = ["--build-arg=--coverage-line", "--build-arg=--coverage-user"]
+SUITES = ["top_regs", "top_frames", "top_review", "top_cover", "top_link", "top_link_err"]
+# split the generated functions, because g++ takes over an hour on the one
+# unsplit function that evaluates the logic behind the inputs
+COVERAGE_ARGS = ["--build-arg=--coverage-line", "--build-arg=--coverage-user",
+                 "--build-arg=--output-split-cfuncs", "--build-arg=1000"]
 TARGET = 90.0
 LARGEST = 15
 
@@ -89,7 +92,7 @@ def read_exclusions(path):
         if len(parts) < 3:
             raise SystemExit(f"{path}:{number}: need a path, a region and a reason")
         rows.append({"pattern": parts[0], "region": parts[1], "reason": parts[2],
-                     "where": f"{path}:{number}", "used": 0})
+                     "where": f"{path}:{number}", "used": 0, "live": 0})
     return rows
 
 
@@ -127,7 +130,8 @@ def main():
     suites = dict(read_suites(args.suites))
     missing = [name for name in names if name not in suites]
     if missing:
-        raise SystemExit(f"FAIL: suites not listed: {missing}")
+        raise SystemExit(f"FAIL: coverage suites {missing} are not in {args.suites}, so the figure "
+                         f"would leave out their tests; list them there before measuring")
 
     # a function that returns early would read zero in its returning blocks
     early = [f"{path.relative_to(REPO)}:{line}" for path in sorted((REPO / "rtl").glob("*.sv"))
@@ -168,11 +172,17 @@ def main():
         hits = [row for row in rows if excluded(row, file, fields, cache)]
         for row in hits:
             row["used"] += 1
+            row["live"] += count > 0 and row["region"] != "sim-only"
         if not hits:
             kept[key] = (file, fields, count)
     stale = [row["where"] for row in rows if not row["used"]]
     if stale:
         raise SystemExit(f"FAIL: exclusions that match no coverage point: {stale}")
+
+    # a line range names logic that never runs, so a hit means the reason is wrong or the line moved
+    live = [row["where"] for row in rows if row["live"]]
+    if live:
+        raise SystemExit(f"FAIL: exclusions of lines that ran: {live}")
     filtered = build / "filtered.dat"
     filtered.write_text("# SystemC::Coverage-3\n" + "".join(
         f"C '{key}' {count}\n" for key, (_, _, count) in kept.items()), encoding="latin-1")
