@@ -53,8 +53,8 @@ First review
    * - DR-8
      - A frame cut short by the next start-of-frame record never completed and hung the block.
      - high
-     - A start-of-frame record closes the open frame, and the missing MCUs are coded as fill MCUs before EOI.
-     - top_frames: CutShort (cuts mid-row and mid-slice in every chroma format, no hang, libjpeg-turbo, output equal to the model's).
+     - A start-of-frame record closes the open frame. In JPEG mode the missing MCUs are coded as fill MCUs before EOI, and in the link mode the open slice ends, the remaining slices are emitted empty and their rows are marked invalid.
+     - top_frames: CutShort (cuts mid-row and mid-slice in every chroma format, no hang, libjpeg-turbo, output equal to the model's), top_link_err: CutShortLink (link frames cut mid-slice and at a slice boundary, packets equal to the model's, the next frame takes no skip or inter from the invalid rows).
    * - DR-9
      - The fallback bound did not follow the chroma format or the table set, so an admitted budget could be overrun.
      - high
@@ -68,8 +68,8 @@ First review
    * - DR-11
      - A parity error left a short restart interval and a later slice met the same entry.
      - medium
-     - In JPEG mode a parity error pads the open row and ends the frame with EOI, and the default set is current from the next frame.
-     - top_frames: ParityError, top_review: ParityMidFrame, pack: test_parity_abort. In the link mode a parity error ends the frame after closing the open slice packet (pack: the link parity test). The link part of the fix, ending only the slice and coding the slices not yet started with the default set, is not built.
+     - In JPEG mode a parity error pads the open row and ends the frame with EOI, and the default set is current from the next frame. In the link mode a parity error on MB data ends the slice with a well-formed packet, marks its rows invalid, and the slices started afterwards use the default set.
+     - top_frames: ParityError, top_review: ParityMidFrame, pack: test_parity_abort, top_link_err: ParityMbData (flipped entries of a luma and the side table in the first and last slice, the slice ends with its length and CRC, later slices name set 0 and never switch back, FRAME_DONE, the next frame keeps off the slice's rows) and ParityLinkHeader (a parity error while the frame header reads code lengths), pack and huff_sets: the per-slice set and the slice's lost rows.
    * - DR-12
      - Budgets that were recomputed and hold: the build at one merge step per cycle, output bandwidth with stuffing, the link average and the intra chain.
      - none
@@ -97,12 +97,12 @@ Second review
      - A rejected link frame consumed the pending invalid rows and advanced the refresh records without coding anything.
      - high
      - Rejection is decided first, and pending rows, the forced-intra request and the refresh band change only for an accepted frame (specification, section "Link mode", subsection "Rules across frames").
-     - top_link: IntraRequests and BudgetBelowLimit (a rejected link frame leaves STATUS.REF_BUF and STATUS.INTRA_REQ unchanged and writes nothing). Pending rows and the refresh band belong to recovery, which is not built. The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
+     - top_link: IntraRequests and BudgetBelowLimit (a rejected link frame leaves STATUS.REF_BUF and STATUS.INTRA_REQ unchanged and writes nothing), md_link: the region-check test (a rejected frame between a frame with marks and the next accepted one keeps the pending rows). The refresh band belongs to recovery, which is not built. The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
    * - R2-3
      - A record without TLAST swallowed the next record, and every later record then counted as out of order.
      - high
      - jv_mbuf resynchronizes on the header address. Skipped positions become fill MCUs and the record is coded in place (specification, section "Errors").
-     - top_frames: RecordErrors (a record with its TLAST removed in every chroma format, output equal to the model's).
+     - top_frames: RecordErrors (a record with its TLAST removed in every chroma format, output equal to the model's). In the link mode such a record ends its slice instead (specification, section "Errors in the link mode"): top_link_err: ShortAndLongRecords and MisplacedRecords, top_link: LinkRecordErrors.
    * - R2-4
      - A loss report was mapped to rows with the current frame's slice height and vector range instead of the lost frame's.
      - medium

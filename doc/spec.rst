@@ -205,7 +205,7 @@ Macroblock types
      - 128 in every sample
      - six blocks, DC only
 
-The reconstruction of a sample is clip(P + r, 0, 255), with P the prediction and r the inverse transform of the block's dequantized coefficients. A skip MB is its co-located prediction. A fallback MB codes the quantized DC of each block of the source level-shifted by 128, as in the JPEG mode, with every AC coefficient 0, so it references nothing. A fill MB, issued for a missing record, is a fallback MB with every DC coefficient 0 and reconstructs to 128.
+The reconstruction of a sample is clip(P + r, 0, 255), with P the prediction and r the inverse transform of the block's dequantized coefficients. A skip MB is its co-located prediction. A fallback MB codes the quantized DC of each block of the source level-shifted by 128, as in the JPEG mode, with every AC coefficient 0, so it references nothing.
 
 Residual coding
 ~~~~~~~~~~~~~~~
@@ -267,7 +267,7 @@ The candidates are skip, inter, intra and fallback. Skip and inter are not candi
 
 an unsigned 32-bit value, because D is below 2^25, b is below 2^14 and LAMBDA is 16 bits wide. LAMBDA is in units of 1/16 of a squared sample per bit.
 
-The guard of section "Rate guard" applies with exact figures. For a link slice B = BUDGET - 135, U is the sum of b over the slice's MBs already decided, n is the number of MBs left in the slice including this one, and F is that of the slice's set. If B - U < n F the MB is a fallback. Otherwise a candidate is allowed when U + b + (n - 1) F <= B, which the fallback always is. The MB takes the allowed candidate with the smallest J, and of equal costs the one with the smaller type value. EVENT.FALLBACK is raised for every fallback MB, other than a fill MB, whose intra candidate the guard did not allow. Because the frame-start check admits B >= n F for the first MB and every later decision keeps B - U >= (n - 1) F, the forced case does not arise in an accepted frame, and a budget at the limit leaves only candidates of at most F bits. A fill MB is coded whatever the guard says, and its bits enter U. SLICE_BITS reports the sum of b over the slice.
+The guard of section "Rate guard" applies with exact figures. For a link slice B = BUDGET - 135, U is the sum of b over the slice's MBs already decided, n is the number of MBs left in the slice including this one, and F is that of the slice's set. If B - U < n F the MB is a fallback. Otherwise a candidate is allowed when U + b + (n - 1) F <= B, which the fallback always is. The MB takes the allowed candidate with the smallest J, and of equal costs the one with the smaller type value. EVENT.FALLBACK is raised for every fallback MB whose intra candidate the guard did not allow. Because the frame-start check admits B >= n F for the first MB and every later decision keeps B - U >= (n - 1) F, the forced case does not arise in an accepted frame, and a budget at the limit leaves only candidates of at most F bits. SLICE_BITS reports the sum of b over the slice's coded MBs.
 
 Macroblock syntax
 ~~~~~~~~~~~~~~~~~
@@ -401,7 +401,7 @@ with R the number of MB rows, which are the rows that the luma prediction reads.
 Errors in the link mode
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Record errors raise the events of section "Errors" and end slices instead of issuing fill MBs, with jv_mbuf at the next MB position P of the open slice.
+Record errors raise the events of section "Errors" and end slices, so the link mode has no fill MBs. jv_mbuf is at the next MB position P of the open slice. Once the frame's last position has passed, whether coded or dropped, a record is discarded with EXTRA_REC as in section "Errors".
 
 .. list-table::
    :header-rows: 1

@@ -40,14 +40,17 @@ Suites
      - FirstTransferEdges, ResetEveryPortMidFrame, FrameStartWrites, EventClearCoincidence, SizeLimits, LinkModeRejected, SmallAndNarrowFrames, RecordsCutInLastBlock, LongOutputStalls, SofWhileInFlight
      - the first transfer on every port at edge 259, held over reset or offered then, resets in mid-frame with traffic on every port, writes and loss reports in the frame-start cycle, event and counter clears around the set cycle, rejection for every size, slice and mode reason, single-sample, narrow and 2176-tall frames, records cut in the last block or on the header beat, output stalls of thousands of cycles, and a start-of-frame header taken while the previous frame drains
    * - top_cover
-     - DefaultTableSweep, DcGroupsAdapted, AbortInsideRecord, HeaderOnlyWhileQueueFull, SliceBytesMaxMeeting
-     - every DC category and run/size symbol of the default tables in luma and chroma with adaptation off, an adapted DC table with rare low categories against FB_BOUND and the frame-start check at and one below the limit, a parity error while a record's samples are stalled, a header-only record behind a full queue, and a SLICE_BYTES_MAX write swept across the cycle in which a slice's byte count is taken
+     - DefaultTableSweep, DcGroupsAdapted, AbortInsideRecord, HeaderOnlyWhileQueueFull, SliceBytesMaxMeeting, LinkSliceEndsOutputFull
+     - every DC category and run/size symbol of the default tables in luma and chroma with adaptation off, an adapted DC table with rare low categories against FB_BOUND and the frame-start check at and one below the limit, a parity error while a record's samples are stalled, a header-only record behind a full queue, a SLICE_BYTES_MAX write swept across the cycle in which a slice's byte count is taken, and link slices of noise at quantization entries of 2 whose ends and openings wait for room in the output queue while the output takes one beat in 8 to 16 cycles
    * - formal_pack_bits, formal_huff_canon, formal_md_guard
      - one random test per formal harness
      - the harness assertions and assumptions under random legal inputs for several thousand cycles
    * - top_link
      - LinkSequences, VectorsPastEdges, FallbackFromFirstMb, BudgetBelowLimit, QuantEntryOne, IntraRequests, LinkSliceLatency, CountedBits, CyclesPerMb, ExtremeResiduals, LastMbBudget, WriteErrors, LinkRecordErrors, ResetMidLinkFrame, FrameDoneTiming
      - link sequences of three sizes with panning, still and fresh content and pauses on every port, every MB type and intra mode decided, vectors past every frame edge and beyond VRANGE, a budget at the frame-start limit that makes every MB a fallback and one below it that is rejected, an entry of 1 in either table of the frame's bank, intra frames after reset and after a size change but not after JPEG frames or a rejected frame, the DR-1 latency with all-nonzero MBs, SLICE_BITS across changing vector predictors, cycles per MB, residuals of plus and minus 255 at entries of 2, a budget that the last MB's cost decides, write error responses, record errors, a reset with writes outstanding, and FRAME_DONE after the later of the last beat and the last write response
+   * - top_link_err
+     - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader
+     - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, and a parity error while the frame header reads the code lengths
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
@@ -58,7 +61,7 @@ Suites
 Link-mode frames
 ----------------
 
-In the link suites the reference write master drives a frame store, cocotbext-axi's AxiRamWrite with its own pauses on AW, W and B, which can also answer chosen bursts with SLVERR. A monitor checks that every burst has the address and length of section "Reference frame in memory" in MB coding order, full strobes and the fixed fields, that at most four bursts wait for a response, and that nothing is written outside a link frame. Before each frame the target buffer is filled with noise.
+In the link suites the reference write master drives a frame store, cocotbext-axi's AxiRamWrite with its own pauses on AW, W and B, which can also answer chosen bursts with SLVERR or DECERR and send responses that answer no burst. A monitor checks that every burst has the address and length of section "Reference frame in memory" in MB coding order, full strobes and the fixed fields, that at most four bursts wait for a response, and that nothing is written outside a link frame. Before each frame the target buffer is filled with noise.
 
 A motion-estimation model forms every record from the buffer that STATUS.REF_BUF names after the previous link frame, read through the tile layout with that frame's REF_BASE, REF_STRIDE and REF_CHROMA. It searches integer vectors within plus or minus 4 samples by luma SAD, takes the first of equal sums in order of city-block length, then vertical and horizontal component, and forms both predictions with the clamping rule of the specification, section "Record and prediction". Directed tests set the vectors themselves. The model's own prediction and record builder are checked against these records.
 
@@ -68,7 +71,12 @@ For every accepted link frame the tests check:
 * the buffer the frame wrote against the model decoder's reconstruction, sample for sample, and the reference buffer of the frame unchanged,
 * every slice packet within BUDGET,
 * STATUS, FB_BOUND, SLICE_BITS and every EVENT bit and counter against the model,
-* that a frame coded after reset or a size change holds no skip or inter MB.
+* that a frame coded after reset or a size change holds no skip or inter MB,
+* that the bursts cover exactly the MBs that the model codes, and that the tiles of the positions after a slice's early end keep the noise written before the frame,
+* for a slice that ended early, was emitted empty or was cut by a parity error, that the model decoder reads the MBs the model coded, or packed whole, and nothing else,
+* that no skip or inter MB of the block's own packets predicts from a row that the testbench itself saw lost, from the error responses it sent and the slices that did not arrive whole.
+
+The model takes the rows of the bursts that the frame store answered with an error as pending invalid rows. After a parity error on MB data, the test reads from the block's slice headers which slice first uses the default set, gives it to the model, and requires it to come after the failing slice, never to go back within the frame, and to come no later than the first slice that starts eight MBs after the failing look-up. In top_link_err the frame after an error is built from its reference, with the MBs next to the invalid rows moved from them, and the test checks that the model without the invalid rows would have coded some MB as skip or inter from them, so the check of that frame has something to catch.
 
 A rejected link frame must emit nothing, write nothing and leave STATUS.REF_BUF and STATUS.INTRA_REQ unchanged.
 
@@ -111,7 +119,7 @@ The last full run of the table, with the link mode integrated, gave these result
 Formal and coverage
 -------------------
 
-``make formal`` runs SymbiYosys on three harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. The rate guard harness drives jv_md_guard with frames of up to three MCU columns and two MCU rows, any budget, code lengths of up to 16 bits in both table sets, and packer reports of D anywhere between the counted bits and their allowance. It checks the frame-start verdict, FB_BOUND, the lengths and fill cost handed to the bit counter and every MCU decision against a reference written from section "Rate guard" of the specification. The first frame starts in the cycle after reset. The check task allows any timing of results, reports and commits and proves to depth 40, which holds the frame-start check and the first MCU. The prove task takes every result and commit as early as the guard allows and proves to depth 48, which holds the first three MCUs of a slice, the third decided on a reported D. Both show that each decision equals the specification's, that U + c + (n - 1) F <= B holds for the chosen cost, and that B - U < n F never occurs in an admitted frame, so the fallback is never forced. The cover task reaches a rejected frame, fill, abort and fallback MCUs, a second slice, and coded and fallback MCUs from the third of a slice on within depth 48. Larger frames, MCUs past the third of a slice, a second frame after an accepted one and a reset during operation are left to simulation. Each harness also runs under ``make test`` as a formal suite, with random legal inputs and its assumptions checked as assertions. ``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review and top_cover, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches or when an exclusion matches no point. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU frame must match the model.
+``make formal`` runs SymbiYosys on three harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. The rate guard harness drives jv_md_guard with frames of up to three MCU columns and two MCU rows, any budget, code lengths of up to 16 bits in both table sets, and packer reports of D anywhere between the counted bits and their allowance. It checks the frame-start verdict, FB_BOUND, the lengths and fill cost handed to the bit counter and every MCU decision against a reference written from section "Rate guard" of the specification. The first frame starts in the cycle after reset. The check task allows any timing of results, reports and commits and proves to depth 40, which holds the frame-start check and the first MCU. The prove task takes every result and commit as early as the guard allows and proves to depth 48, which holds the first three MCUs of a slice, the third decided on a reported D. Both show that each decision equals the specification's, that U + c + (n - 1) F <= B holds for the chosen cost, and that B - U < n F never occurs in an admitted frame, so the fallback is never forced. The cover task reaches a rejected frame, fill, abort and fallback MCUs, a second slice, and coded and fallback MCUs from the third of a slice on within depth 48. Larger frames, MCUs past the third of a slice, a second frame after an accepted one and a reset during operation are left to simulation. Each harness also runs under ``make test`` as a formal suite, with random legal inputs and its assumptions checked as assertions. ``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review, top_cover, top_link and top_link_err, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches, when an exclusion matches no point, when a line-range exclusion matches a point that ran, or when a listed suite is missing. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU frame must match the model.
 
 Planned for recovery and link-mode errors
 -----------------------------------------
@@ -127,8 +135,6 @@ These tests belong to functions that are not built yet. Each case is fixed in th
      - drop-and-refresh runs with vectors next to the band and reports one and two frames late, convergence within ceil(columns / W) + 1 frames
    * - DR-7
      - lost-header reports with adaptation every frame and every fourth frame
-   * - DR-11, link part
-     - parity errors end the slice, rows invalid, later slices on the default set
    * - R2-2, recovery part
      - a rejected link frame leaves pending rows and the refresh band unchanged
    * - R2-4

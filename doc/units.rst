@@ -32,7 +32,7 @@ Common blocks
 
 The code table of jv_huff is ``u_huff.u_code.g_half[h].u_ram`` for half h. Its word holds the parity bit in bit 21, the code in bits 20:5 and the length in bits 4:0, at the index of the table's base (0 luma DC, 12 luma AC, 174 chroma DC, 186 chroma AC, 348 side) plus the symbol's position: the category for DC, EOB at 0, ZRL at 1 and run x 10 + size + 1 for AC, and the symbol value for the side table. Tests reach it through ``mem_q``.
 
-A RAM of more than 4,096 bits is built from ASAP7 fakeram or fakeregfile macros when the define JV_ASAP7 is set, tiled in depth and width from the shapes the platform provides. Otherwise, and in simulation, the wrapper holds the contents in a register array named ``mem_q`` that a testbench can read and write through the hierarchy. RAM contents are not reset.
+A RAM of more than 4,096 bits, or a jv_ram_1r1w of any size whose parameter MACRO is 1, is built from ASAP7 fakeram or fakeregfile macros when the define JV_ASAP7 is set, tiled in depth and width from the shapes the platform provides. Otherwise, and in simulation, the wrapper holds the contents in a register array named ``mem_q`` that a testbench can read and write through the hierarchy. RAM contents are not reset.
 
 Top-level wiring
 ----------------
@@ -169,7 +169,7 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - job_valid_o, job_ready_i, job_o
      - out, in, out
      - logic, logic, jv_job_t
-     - one job per MCU position of the frame, in raster order, then nothing, or a JOB_ABORT after an abort
+     - one job per MCU position of the frame in raster order, then nothing, or a JOB_ABORT after an abort. A position without a stored record is a JOB_FILL in a JPEG frame and a JOB_DROP in a link frame.
    * - slot_rd_en_i, slot_rd_slot_i, slot_rd_beat_i
      - in
      - logic, logic, [4:0]
@@ -186,6 +186,8 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
      - out
      - logic
      - event pulses
+
+In a link frame a record error ends the open slice, as the specification gives in section "Errors in the link mode". jv_mbuf then queues a JOB_DROP for each remaining position of the slice, one per cycle while the job queue has space, with the position flags of any other job and slot 0. Headers wait until the last drop has been queued, so every record is judged against the position after the dropped ones. A dropped position holds no record and passes the slice-end gate at once. The first dropped position of the latest early end is kept for the rest of the frame, and a later record behind the next position but at or after it is discarded without an event.
 
 .. list-table:: jv_md
    :header-rows: 1
@@ -289,11 +291,15 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - cs_wr_*, cs_free_o, cs_commit_*
      - 
      - 
-     - coefficient slots, written by jv_md, in a link frame an MCU_FILL or MCU_FALLBACK commit is coded as a fallback MB whatever mb_type says, and modes[b] is the mode of luma block b
+     - coefficient slots, written by jv_md, in a link frame an MCU_FILL or MCU_FALLBACK commit is coded as a fallback MB whatever mb_type says, and modes[b] is the mode of luma block b. An MCU_DROP commit takes no slot and leaves the slot order as it is
    * - sym_valid_o, sym_ready_i, sym_o
      - out, in, out
      - logic, logic, jv_sym_t
-     - symbol stream to jv_pack, with an SK_ROW_END after every MCU row of a JPEG frame and after the last MB of every slice of a link frame
+     - symbol stream to jv_pack, with an SK_ROW_END after every MCU row of a JPEG frame and after the last MB of every slice of a link frame. A dropped MB is one SK_RAW item of no bits with mcu_last set
+   * - sym_row_o, sym_dflt_o
+     - out
+     - [MCU_W-1:0], logic
+     - mcu_y and dflt_set of the MB the symbol belongs to, for an SK_ROW_END those of the slice's last MB, part of the symbol's payload
    * - hist_valid_o, hist_ready_i, hist_table_o, hist_symbol_o
      - out, in, out, out
      - logic, logic, jv_table_e, [7:0]
@@ -306,6 +312,8 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
      - out
      - logic
      - at most one committed MCU not yet fully emitted
+
+cs_commit_ready_o depends on the kind of the offered commit. An MCU_DROP commit needs no free slot, but it is accepted only while no committed slot waits to be read, which keeps the MBs in commit order. With sym_ready_i high, jv_sym passes two dropped MBs in three cycles.
 
 .. list-table:: jv_huff
    :header-rows: 1
@@ -329,15 +337,15 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
    * - parity_err_i
      - in
      - logic
-     - pulse from jv_pack
+     - pulse from ev_parity_o of jv_pack, the default set becomes current at the next frame start
    * - build_busy_o
      - out
      - logic
      - high from the cycle after hist_frame_end_i of a frame with adaptation until the build and the clear of the bank read are finished
-   * - lk_valid_i, lk_table_i, lk_symbol_i
+   * - lk_valid_i, lk_dflt_i, lk_table_i, lk_symbol_i
      - in
-     - logic, jv_table_e, [7:0]
-     - code look-up in the current set, one per cycle
+     - logic, logic, jv_table_e, [7:0]
+     - code look-up, one per cycle, in the default set when lk_dflt_i is set and in the current set otherwise
    * - lk_code_o, lk_len_o, lk_perr_o
      - out
      - [15:0], [4:0], logic
@@ -411,15 +419,15 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
    * - set_id_i, set_changed_i
      - in
      - [SET_ID_W-1:0], logic
-     - from jv_huff, the identifier written into link packets and the pulse after which the next link frame header carries the code lengths
-   * - sym_valid_i, sym_ready_o, sym_i
+     - from jv_huff, the identifier written into the link frame header and into each slice header whose first symbol has sym_dflt_i low, and the pulse after which the next link frame header carries the code lengths
+   * - sym_valid_i, sym_ready_o, sym_i, sym_row_i, sym_dflt_i
      - 
      - 
      - symbols from jv_sym
    * - lk_*, dht_*, qt_rd_*
      - 
      - 
-     - table reads, including the code lengths of a link frame header through lk_*
+     - table reads, including the code lengths of a link frame header through lk_*, lk_dflt_o is sym_dflt_i of the symbol looked up in a link frame and low for the header's reads and in the JPEG mode
    * - bs_*
      - 
      - 
@@ -432,14 +440,22 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
      - out
      - logic
      - pulse when the last beat of a frame has left, for an aborted frame once its terminating symbol has also arrived
-   * - abort_o, ev_parity_o
+   * - abort_o
      - out
      - logic
-     - pulse on a parity error, to jv_mbuf and jv_huff and as the event, in a link frame also on a code-length read of the header, which then ends the frame after the header packet
+     - pulse to jv_mbuf when a parity error ends the frame, which a failing look-up does in a JPEG frame and a failing code-length read of a link frame header does after the header packet
+   * - ev_parity_o
+     - out
+     - logic
+     - pulse to jv_huff and as the event, with abort_o and on the first failing look-up of MB data in each link slice
+   * - lost_o
+     - out
+     - jv_rows_t
+     - for a link slice whose MB data a parity error ended, sym_row_i of its first and of its last symbol, valid for one cycle, three cycles after the cycle in which its SK_ROW_END is taken
    * - pk_mcu_done_o, pk_data_bits_o
      - out
      - logic, [31:0]
-     - pulse for every accepted symbol with mcu_last, with D of the open slice through that MCU (specification, section "Rate guard"), also while a frame is dropped after a parity error, when the value is undefined
+     - pulse for every accepted symbol with mcu_last, in symbol order, with D of the open slice through that MCU (specification, section "Rate guard"), also while a frame is dropped after a parity error, when the value is undefined. The dropped symbols of a link slice add nothing to D
    * - slice_bytes_valid_o, slice_bytes_o
      - out
      - 
@@ -602,8 +618,12 @@ A block is predicted once its source beats have arrived, the blocks it depends o
      - out
      - logic
      - pulse for each response other than OKAY
+   * - lost_o
+     - out
+     - jv_rows_t
+     - the MB row of the tile (first and last both mb_y) for each response other than OKAY that answers a burst, valid for one cycle, the cycle after the response is accepted
 
-jv_recw keeps both slots in one jv_ram_1r1w of 48 words, slot 1 from word 24. A committed slot waits in a queue with its position and buffer while its two tile addresses are formed by shift and add over the bits of mb_y, which takes at most 12 cycles and overlaps the data of the MB before it. The luma and then the chroma burst of each MB are presented on AW in commit order whenever fewer than MAX_OUTSTANDING presented bursts are without their response. The beats of a burst are read from the slot once its address is presented, and they are offered on W without waiting for AWREADY. A slot is free again after its last data beat has been accepted, whatever its responses, and rs_commit_ready_o is high while the slot next in turn is free. Because jv_md writes only a free slot and jv_recw reads only a committed one, the slot RAM never reads and writes one word in the same cycle. A response that arrives while no burst waits for one changes no count, but it still raises ev_axi_err_o when it is not OKAY. rs_commit_ready_o and axi_bready_o are low in reset and rise at the first clock edge after it.
+jv_recw keeps both slots in one jv_ram_1r1w of 48 words, slot 1 from word 24. A committed slot waits in a queue with its position and buffer while its two tile addresses are formed by shift and add over the bits of mb_y, which takes at most 12 cycles and overlaps the data of the MB before it. The luma and then the chroma burst of each MB are presented on AW in commit order whenever fewer than MAX_OUTSTANDING presented bursts are without their response. The beats of a burst are read from the slot once its address is presented, and they are offered on W without waiting for AWREADY. A slot is free again after its last data beat has been accepted, whatever its responses, and rs_commit_ready_o is high while the slot next in turn is free. Because jv_md writes only a free slot and jv_recw reads only a committed one, the slot RAM never reads and writes one word in the same cycle. A response that arrives while no burst waits for one changes no count, but it still raises ev_axi_err_o when it is not OKAY. The mb_y of every presented burst is kept in a jv_fifo of MAX_OUTSTANDING entries, written when the burst is presented and read by its response, because responses come back in the order of their bursts. A response other than OKAY that answers a burst puts that row on lost_o, and a response that answers no burst gives no row. Nothing in this path waits, so lost_o never stalls the write channels. rs_commit_ready_o and axi_bready_o are low in reset and rise at the first clock edge after it.
 
 .. list-table:: jv_md, link additions
    :header-rows: 1
@@ -636,10 +656,64 @@ jv_recw keeps both slots in one jv_ram_1r1w of 48 words, slot 1 from word 24. A 
      - out
      - logic
      - STATUS.REF_BUF and STATUS.INTRA_REQ for jv_regs
+   * - huff_dflt_i
+     - in
+     - logic
+     - new_dflt_o of jv_huff, taken at the first job of each slice
+   * - pk_abort_i
+     - in
+     - logic
+     - abort_o of jv_pack, in a link frame a parity error while the frame header reads code lengths
+   * - recw_lost_i, pk_lost_i
+     - in
+     - jv_rows_t
+     - rows marked pending invalid by jv_recw and by jv_pack
 
-In a link frame jv_md takes one job at a time. It reads the job's 72 sample beats into its own buffers, one beat per cycle, and frees the record slot after the last one. It starts jv_intra for every MB job, with mb_run_i clear for a fill job, and streams it the 24 source beats once jv_intra has taken the start. The transform input serves the intra candidate's residual rows first. Between them jv_md sends the six fallback blocks (the level-shifted source, tag.cand CAND_FALLBACK) and the six inter blocks (the residual against the record's prediction, tag.cand CAND_INTER with tag.inverse set), each block as eight consecutive rows. At most four inter or intra blocks are in the transform or in jv_md's bit counter at once, and jv_md holds intra res_ready_i low while that limit is reached.
+In a link frame jv_md takes one job at a time. It reads the job's 72 sample beats into its own buffers, one beat per cycle, and frees the record slot after the last one. It starts jv_intra for every MB and fill job, with mb_run_i clear for a fill job, and streams it the 24 source beats once jv_intra has taken the start. The transform input serves the intra candidate's residual rows first. Between them jv_md sends the six fallback blocks (the level-shifted source, tag.cand CAND_FALLBACK) and the six inter blocks (the residual against the record's prediction, tag.cand CAND_INTER with tag.inverse set), each block as eight consecutive rows. At most four inter or intra blocks are in the transform or in jv_md's bit counter at once, and jv_md holds intra res_ready_i low while that limit is reached.
 
-After its decision jv_md waits until the next coefficient slot and the next reconstruction slot are free, and then writes both and sends the reconstruction to jv_intra. It writes all 48 columns of every MB, zeros for a skip MB and q(0) alone in the DC column of a fallback or fill MB, and the 24 reconstruction beats in order, the same beats on rs_wr_* and intra_cm_*. It then offers cs_commit and rs_commit together. The next job is taken as soon as these writes have begun, and its decision waits until both commits have been accepted. A JOB_ABORT is committed as MCU_ABORT, takes a coefficient slot without writing it and sets STATUS.INTRA_REQ. The link path reads the side table's code lengths through the length lanes once, right after the verdict of an accepted link frame, and takes no job before that read is complete.
+After its decision jv_md waits until the next coefficient slot and the next reconstruction slot are free, and then writes both and sends the reconstruction to jv_intra. It writes all 48 columns of every MB, zeros for a skip MB and q(0) alone in the DC column of a fallback or fill MB, and the 24 reconstruction beats in order, the same beats on rs_wr_* and intra_cm_*. It then offers cs_commit and rs_commit together. The next job is taken as soon as these writes have begun, and its decision waits until both commits have been accepted. A JOB_ABORT is committed as MCU_ABORT and takes a coefficient slot without writing it. The link path reads code lengths through the length lanes once, right after the verdict of an accepted link frame, and takes no job before that read is complete. It reads the side table of the current set and of the default set, and the DC tables, EOB and ZRL of the default set, 68 lengths in 17 steps.
+
+A JOB_DROP passes jv_md without a slot read, a transform, an intra start, a bit count, a guard update or a reconstruction write. It is taken once the MB before it has been committed and is offered at once as an MCU_DROP commit with the job's position flags and mcu_y, and no coefficient slot. Drops pass at one per cycle while cs_commit_ready_i is high, and the next MB job waits until the last drop has been committed. When the last position of a slice that contains a drop passes, jv_md marks the slice's rows, from the row of its first job to the row of its last, pending invalid. The SLICE_BITS of such a slice is the sum of b over its MBs before the first drop, and 0 for a slice that is all dropped.
+
+jv_md takes huff_dflt_i at the first job of each slice, a dropped one included, and keeps it for the slice. While it is set, every length read of the slice's MBs selects the default set (len_rd_dflt_o), the side lengths, DC lengths, EOB and ZRL of the default set are used, the guard uses F of the default set, and every jv_mcu_info_t of the slice has dflt_set set.
+
+STATUS.INTRA_REQ is set after reset, by the MCU_ABORT commit and by pk_abort_i in a link frame. A slice ended by a look-up parity error does not set it, because jv_pack no longer raises abort_o for it.
+
+Every MB job asks the reference map for its region check when it is taken (y and mv_y of the job). The answer arrives long before the decision, which also waits for it. Skip is not a candidate when the check of skip fails, and inter is not a candidate when the check of inter fails.
+
+.. list-table:: jv_md_refmap
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - begin_i
+     - in
+     - logic
+     - pulse at the verdict of an accepted link frame
+   * - rows_i
+     - in
+     - [MCU_W-1:0]
+     - MB rows R of the frame, from the shadowed descriptor
+   * - mark_i
+     - in
+     - jv_rows_t [2:0]
+     - rows marked pending invalid, element 0 from jv_recw, 1 from jv_pack and 2 from jv_md's own dropped slices
+   * - chk_valid_i, chk_y_i, chk_mv_y_i
+     - in
+     - logic, [MCU_W-1:0], signed [15:0]
+     - region check request of an MB in row y with vertical vector mv_y, at most one per cycle
+   * - chk_valid_o, chk_skip_ok_o, chk_inter_ok_o
+     - out
+     - logic
+     - the answer to the request CHECK_LATENCY = 2 cycles earlier, in request order, both results low when chk_valid_o is low
+
+jv_md_refmap holds the reference map and the pending rows of the specification, section "Reference map and region checks", as two registers of MAX_MB_ROWS = 136 bits. A mark sets the pending bit of every row r with first <= r <= last, compared row by row in the cycle the mark is valid. At begin_i the map takes the complement of the pending rows and the pending rows take the marks of that same cycle, so a mark that arrives with begin_i belongs to the new frame. After reset every row of the map is invalid and no row is pending, and the first accepted link frame therefore starts with every row valid.
+
+The check is pipelined in two stages. The first stage forms the row sum y + (mv_y >> 4), an arithmetic shift, and whether the low four bits of mv_y are nonzero. The second stage clamps the top row to 0 and R - 1, adds one for the bottom row when those bits are nonzero and clamps it too, and reads the map at both rows and at y. This equals the row range of the specification, because 16 luma rows never span more than two MB rows. Inter passes when both rows are valid and skip when row y is valid. The map is read in the cycle after the request, so a request made in the cycle of begin_i sees the rebuilt map. The parameter ROWS sets the size of the map and may be lowered for a proof at a small frame size.
+
+Every mark of a link frame reaches the map before the next frame starts. jv_recw marks in the cycle after a response and the frame-done gate waits for its idle flag, jv_pack marks at or before the slice's last MB leaves it, and jv_md marks a dropped slice as its last position passes, all before FRAME_DONE. jv_md asserts that no mark arrives between a frame_begin_i and its verdict.
 
 .. list-table:: jv_regs, link additions
    :header-rows: 1
@@ -684,5 +758,11 @@ After its decision jv_md waits until the next coefficient slot and the next reco
      - out
      - logic
      - pulse in the cycle after a frame_begin_i that changed the current set
+   * - new_dflt_o
+     - out
+     - logic
+     - a slice that starts now uses the default set, high after reset and from the cycle after a parity_err_i, in both cases until a built set becomes current at a frame start
 
-jv_md's coefficient slot writes and jv_sym's symbol stream carry the link MB through jv_mcu_info_t (mb_type, mvd_x, mvd_y, modes). jv_pack keeps whether a link frame header has carried the current set, cleared by set_changed_o, and reads code lengths for the header through its look-up port.
+The current set changes only at a frame start, so after a parity error a look-up with lk_dflt_i low still reads the half that the open frame started with, and new_dflt_o moves only the slices that start afterwards to the default set.
+
+jv_md's coefficient slot writes and jv_sym's symbol stream carry the link MB through jv_mcu_info_t (mb_type, mvd_x, mvd_y, modes, mcu_y, dflt_set). jv_pack keeps whether a link frame header has carried the current set, cleared by set_changed_o, and reads code lengths for the header through its look-up port. A slice header waits for the slice's first symbol, whose sym_dflt_i names the slice's set. After a failing look-up of MB data, jv_pack drops that symbol's bits and those of every later symbol of the slice, still reports their MCUs and closes the slice at its SK_ROW_END with padding, length and CRC. A slice of dropped MBs alone therefore leaves with length 0.

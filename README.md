@@ -34,6 +34,7 @@ records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+ 
 - Error handling that keeps the stream well formed and never hangs: short, overlong and out-of-order records, frames cut short by the next frame, records beyond a frame, and table parity errors, each with a sticky status bit, a counter and a maskable interrupt.
 - The link mode for 4:2:0 P frames: per macroblock the skip, inter, intra and fallback candidates are transformed, quantized, reconstructed with a bit-exact integer inverse transform and costed as 16 SSD plus LAMBDA times their exact bits, under the same hard slice budget. Intra prediction uses four luma 8x8 predictors chosen by SAD and chroma DC, from line buffers of the current reconstruction. Link frames leave as a frame-header packet and one packet per slice with a CRC-32, and an AXI4 write master stores each reconstruction as 16-beat luma and 8-beat chroma bursts in one of two alternating reference buffers.
 - The first link frame after reset and after a change of size is coded intra, and a link frame whose quantization entries are below 2 or whose budget cannot hold the fallback cost is rejected at frame start.
+- A reference map of one validity bit per MB row. A write error response, a link slice ended early by a record error or a cut-short frame, and a slice ended by a table parity error mark their rows invalid for the next link frame, and skip and inter are chosen only when the rows that their prediction reads, clamped to the frame, are valid. In the link mode a record error ends its slice with a well-formed packet and the slices after it go on, and a parity error on MB data ends only its slice, after which newly started slices use the default set.
 - The loss-report input is at the top level with its final signals. In this release loss reports are accepted and counted.
 
 The interface is specified in [Joist-VENC interface](doc/interface.rst), the design in [Joist-VENC specification](doc/spec.rst), the unit ports in [Joist-VENC unit interfaces](doc/units.rst), the review findings in [Design review](doc/design_review.rst), and the tests in [Test plan](doc/testplan.rst). Software sees the registers through the C header [jv_venc_regs.h](sw/jv_venc_regs.h).
@@ -134,8 +135,8 @@ The cell counts above are the logic cells of the routed layout, buffers included
 
 ## Known issues
 
-- Recovery is not built: loss reports are only counted, and there is no reference map, row invalidation, region check, intra-refresh band or return to the default set after a lost header.
-- Link-mode errors are handled as the specification gives them in section "Errors in the link mode", which is simpler than the design review's fix: a broken or missing record becomes a fill MB instead of ending the slice, a write error response is flagged and counted but marks no rows invalid, and a parity error ends the whole frame instead of the slice.
+- Recovery is not built: loss reports are only counted, and there is no row invalidation from loss reports with its dilation, no intra-refresh band and no return to the default set after a lost header. The reference map and the region checks are built for the link-mode errors.
+- After a parity error on MB data, the first slice that uses the default set depends on the timing of the pipeline, as the specification allows. The test top_link_err: ParityMbData requires the switch by the first slice that starts at least 8 MBs after the failing look-up, a bound taken from the depth of the pipeline rather than from the specification.
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The link mode's per-MB guard is checked by simulation against the model only, and the proof of the region checks is not written because the region checks are not built.
 - make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
@@ -148,6 +149,6 @@ The cell counts above are the logic cells of the routed layout, buffers included
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
 - make synth, make gatesim and make coverage have not been run on the RTL with the link-mode units; their figures above are from the JPEG-only RTL. make coverage's suite list does not include the link suites yet.
 - Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing.
-- Two backdoor tests of the RAM wrappers are skipped in the ASAP7 macro build, because the macro models hold no `mem_q` array.
+- Three backdoor tests of the RAM wrappers are skipped in the ASAP7 macro builds, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
 - After a parity error, SLICE_BITS and the counts of later record events of the aborted frame depend on pipeline timing, as the specification allows.
