@@ -50,13 +50,17 @@ coverage:
 mutants:
 	$(PYTHON) tools/run_mutants.py --table $(MUTANTS) --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
-# bounded proofs at small sizes, outside CI; sby exits non-zero on a failed or undecided proof
+# proofs at small sizes, outside CI; sby exits non-zero on a failed, undecided or timed-out proof
 formal:
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_pack_bits jv_pack_bits.sby
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_huff_build_canon jv_huff_build_canon.sby legal
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_guard_check jv_md_guard.sby check
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_guard_prove jv_md_guard.sby prove
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_guard_cover jv_md_guard.sby cover
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_refmap_prove jv_md_refmap.sby prove
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_refmap_cover jv_md_refmap.sby cover
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_decide_prove jv_md_decide.sby prove
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_decide_cover jv_md_decide.sby cover
 
 synth:
 	$(MAKE) -C syn synth FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)
