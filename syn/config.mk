@@ -82,6 +82,8 @@ JV_UTILIZATION_jv_huff_tbl = 20
 export CORE_UTILIZATION ?= $(or $(JV_UTILIZATION_$(JV_LAYOUT)),40)
 export PLACE_DENSITY ?= 0.60
 # hold is repaired on estimated wires, so a margin keeps it positive on the extracted ones
-export HOLD_SLACK_MARGIN ?= 10
+# jv_recw ended 1 ps short of hold at BC with 10 ps on its first layout
+JV_HOLD_MARGIN_jv_recw = 25
+export HOLD_SLACK_MARGIN ?= $(or $(JV_HOLD_MARGIN_$(JV_LAYOUT)),10)
 export PRE_CTS_TCL = $(JV_REPO)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JV_REPO)/syn/pnr_repair.tcl
