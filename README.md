@@ -54,7 +54,7 @@ make lint elab test mutants
 | test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff, jv_pack, jv_sym, jv_intra, jv_recw and the link decision of jv_md, the common blocks, and the top-level tests of both modes |
 | mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
 | test-long | full 4096x2176 JPEG frames and a 1920x1080 link frame pair, outside CI |
-| formal | SymbiYosys proofs of the packer, the canonical code assignment and the rate guard's budget, outside CI |
+| formal | SymbiYosys proofs of the packer, the canonical code assignment, the rate guard's budget in both modes and the reference map with its region checks, outside CI |
 | coverage | line and branch coverage of the RTL under the top-level suites, with reasoned exclusions, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
 | pnr | unit-by-unit layout to routing and final report at the slow and fast corners, outside CI |
@@ -78,30 +78,37 @@ make lint elab test mutants
 | transform rate and latency | one row per cycle | one row per cycle, 12 cycles | test (xfm) |
 | packer rate, stuffing-heavy stream | one symbol per cycle | 0.9992 symbols and 55.9 output bits per cycle | test (pack) |
 | quantized coefficients against a double-precision DCT | equal except within 1/64 of a rounding boundary | no mismatch outside the exclusion in 12,451 blocks, 5,736 of them from the inverse-transform tests | test (xfm) |
+| reference map and region checks exact, with the pending and rebuild rules | proved | k-induction at depth 4, up to 136 MB rows, under 20 s | formal |
+| every link MB within U + b + (n - 1) F <= BUDGET - 135 | proved | k-induction at depth 4, frames up to 3 x 3 MBs, 3 minutes | formal |
+| fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
 | mutants | all killed or proved equivalent, at most two waived | 29 of 30 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof | mutants |
-| line and branch coverage, top_regs, top_frames, top_review and top_cover | 90% each | 100.0% of lines and 99.9% of branches after exclusions, 94.7% and 99.0% before | coverage |
+| line and branch coverage, top_regs, top_frames, top_review, top_cover, top_link and top_link_err | 90% each | 99.95% of lines and 99.30% of branches after exclusions, 98.68% and 98.82% before (commit c78c051) | coverage |
 | gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met, both tests pass | gatesim |
 
 | synthesis, full size, before placement | cells | macros | worst setup slack | worst hold slack |
 | --- | --- | --- | --- | --- |
-| slow corner (WC) | 313,161 | 44 | +286.7 ps | -60.0 ps |
-| fast corner (BC) | 313,161 | 44 | +941.8 ps | -60.0 ps |
+| slow corner (WC) | 556,818 | 61 | +183.7 ps | -60.0 ps |
+| fast corner (BC) | 556,818 | 61 | +919.2 ps | -60.0 ps |
 
-The synthesis figures are from make synth at 480 MHz (2,083 ps) on the RTL before the link-mode units were added, and have not been measured again. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
+The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit c78c051, whose RTL is that of the current main. The worst setup path at WC runs in jv_huff's builder, from a merge item's weight into the write data of a package RAM, and the next in jv_xfm's inverse transform. At the earlier commit ef36f89, before the reference map, the link-mode error handling and the length table in macros, the block had 594,607 cells and 53 macros with +234.3 ps at WC. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out module by module, because the synthesized design has about 313,000 cells. The four smaller units are laid out whole. jv_regs, jv_xfm and jv_huff are past 40,000 cells and are laid out by their parts, each below 40,000 cells A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. The only setting that differs between modules is the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list (PNR_WAITING, empty at present) until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
+make pnr lays the block out module by module, because the synthesized design has about 557,000 cells. jv_mbuf, jv_recw, jv_sym, jv_pack, jv_intra and jv_md are laid out whole. jv_regs, jv_xfm and jv_huff are past 40,000 cells and are laid out by their parts, each below 40,000 cells. A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. The only setting that differs between modules is the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list (PNR_WAITING, empty at present) until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
 
-The figures below are slack on extracted parasitics at commit ee8f690 of main.
+The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report.
 
-| module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jv_mbuf | jv_mbuf | 4,516 | 2 | 0 | 0 | +493.8 ps | +68.2 ps | +654.2 ps | +6.4 ps |
-| jv_sym | jv_sym | 16,410 | 8 | 0 | 0 | +577.9 ps | +70.5 ps | +1,038.7 ps | +8.1 ps |
-| jv_pack | jv_pack | 16,880 | 0 | 0 | 0 | +423.9 ps | +54.6 ps | +619.5 ps | +6.5 ps |
-| jv_md | jv_md | 24,416 | 0 | 0 | 0 | +9.9 ps | +63.5 ps | +511.1 ps | +6.9 ps |
-| jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps |
-| jv_huff_tbl | jv_huff | 2,179 | 14 | 0 | 0 | +223.6 ps | +75.8 ps | +866.7 ps | +12.5 ps |
-| jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps |
+| module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| jv_mbuf | jv_mbuf | 4,516 | 2 | 0 | 0 | +493.8 ps | +68.2 ps | +654.2 ps | +6.4 ps | ee8f690 |
+| jv_sym | jv_sym | 16,410 | 8 | 0 | 0 | +577.9 ps | +70.5 ps | +1,038.7 ps | +8.1 ps | ee8f690 |
+| jv_pack | jv_pack | 16,880 | 0 | 0 | 0 | +423.9 ps | +54.6 ps | +619.5 ps | +6.5 ps | ee8f690 |
+| jv_md | jv_md | 24,416 | 0 | 0 | 0 | +9.9 ps | +63.5 ps | +511.1 ps | +6.9 ps | ee8f690 |
+| jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps | ee8f690 |
+| jv_huff_tbl | jv_huff | 2,179 | 14 | 0 | 0 | +223.6 ps | +75.8 ps | +866.7 ps | +12.5 ps | ee8f690 |
+| jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps | ee8f690 |
+| jv_regs_qt_qcol | jv_regs | 1,767 | 0 | 0 | 0 | +895.8 ps | +43.9 ps | +1,162.6 ps | +8.9 ps | ef36f89 |
+| jv_regs_qt_rcp | jv_regs | 4,460 | 0 | 0 | 0 | +775.1 ps | +55.2 ps | +1,123.4 ps | +9.4 ps | ef36f89 |
+| jv_huff_len | jv_huff | 4,121 | 8 | 0 | 0 | +425.6 ps | +74.7 ps | +947.1 ps | +6.6 ps | 706f5a2 |
+| jv_xfm_row | jv_xfm | 16,231 | 0 | 0 | 0 | +50.9 ps | +71.8 ps | +755.9 ps | +5.8 ps | 706f5a2 |
 
 Parts of jv_regs, jv_xfm and jv_huff, with their cells after synthesis alone (make synth's flow step, ee8f690):
 
@@ -109,8 +116,8 @@ Parts of jv_regs, jv_xfm and jv_huff, with their cells after synthesis alone (ma
 | --- | --- | --- | --- | --- | --- |
 | jv_regs | jv_regs_div | jv_regs_div | 259 | 1 | yes |
 | jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | not yet |
-| jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | not yet |
-| jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 8, OUT_W 20, SHIFT 9, META_W 11 (row pass, IN_W 9 at the current RTL) | 14,190 | 1 | not yet |
+| jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | yes |
+| jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 8, OUT_W 20, SHIFT 9, META_W 11 (row pass, IN_W 9 at the current RTL) | 14,190 | 1 | yes, at IN_W 9 |
 | jv_xfm | jv_xfm_col | jv_xfm_row, IN_W 20, OUT_W 20, SHIFT 20, META_W 11 (column pass) | 30,852 | 1 | not yet |
 | jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
 | jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
@@ -118,7 +125,7 @@ Parts of jv_regs, jv_xfm and jv_huff, with their cells after synthesis alone (ma
 | jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | yes, at 20 percent utilization (second attempt) |
 | jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
 | jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
-| jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros, at the current RTL) | 2,185 | 1 | not yet |
+| jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros, at the current RTL) | 2,185 | 1 | yes |
 
 Logic that sits in a unit's top, or in the top of jv_regs_qt, and in no laid-out module (synthesis with the parts as black boxes, ee8f690):
 
@@ -129,7 +136,7 @@ Logic that sits in a unit's top, or in the top of jv_regs_qt, and in no laid-out
 | jv_xfm | level shift, row counter, the two transpose banks (2 x 8 x 8 x 20 bits), column read, reciprocal read-ahead and the coefficient and reciprocal registers before the quantizer | 6,406 |
 | jv_huff | set control, build control, cycle counter and the write index (jv_huff_index) | 398 |
 
-At main bdd52e7, which came after these layouts, jv_regs_qt also holds eight 32 x 8 column copies of the quantization entries (jv_regs_qt_qcol, 1,411 cells each, in the module list but not yet laid out) and the link-mode minimum flags (jv_regs_qt's own logic 1,414 cells), the register file of jv_regs has 6,213 cells and the top of jv_huff 343 cells without jv_huff_index.
+At main bdd52e7, which came after these layouts, jv_regs_qt also holds eight 32 x 8 column copies of the quantization entries (jv_regs_qt_qcol, 1,411 cells each, laid out at ef36f89) and the link-mode minimum flags (jv_regs_qt's own logic 1,414 cells), the register file of jv_regs has 6,213 cells and the top of jv_huff 343 cells without jv_huff_index.
 
 The cell counts above are the logic cells of the routed layout, buffers included, without fill, tap and antenna cells. The cell counts of the laid-out units differ from the earlier table because the RTL and the hold buffering changed. jv_md's worst setup path at WC runs from desc_i to u_guard.budget_q and passes through three hold buffers. Those buffers leave 9.9 ps of slack.
 
@@ -138,16 +145,18 @@ The cell counts above are the logic cells of the routed layout, buffers included
 - Recovery is not built: loss reports are only counted, and there is no row invalidation from loss reports with its dilation, no intra-refresh band and no return to the default set after a lost header. The reference map and the region checks are built for the link-mode errors.
 - After a parity error on MB data, the first slice that uses the default set depends on the timing of the pipeline, as the specification allows. The test top_link_err: ParityMbData requires the switch by the first slice that starts at least 8 MBs after the failing look-up, a bound taken from the depth of the pipeline rather than from the specification.
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
-- make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). Larger frames are left to simulation. The link mode's per-MB guard is checked by simulation against the model only, and the proof of the region checks is not written because the region checks are not built.
-- make coverage misses one branch, the saturation of a histogram count at 2^24 - 1, which needs a full 4:4:4 frame of one repeated symbol and is not run. The suites top_corner and the long suite are not part of the coverage figure.
-- The layouts are of the JPEG-only RTL at commit ee8f690. Every unit that the link mode changed and the new jv_intra and jv_recw have not been laid out at the current RTL.
-- make pnr does not pass as a whole. These parts are not laid out yet: jv_regs_qt_q, jv_regs_qt_rcp, jv_regs_qt_qcol, jv_xfm_row, jv_xfm_col, jv_xfm_quant, jv_huff_build, jv_huff_hist, jv_huff_dht and jv_huff_len. Each is below 40,000 cells after synthesis alone. The summary fails on each of them as missing.
-- jv_huff_len (2,185 cells after synthesis alone, 8 of them fakeregfile_64x64 macros) is not laid out yet, because its length table moved into macros after the last layouts. Each lane reads its own copy of each half, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
+- make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. The guard tasks have no timeout of their own. make formal as a whole was not run on the final commit; each proof was run alone with the commands of the Makefile.
+- make coverage misses twelve points after exclusions, one line and eleven branches. jv_md's link path still handles fill jobs (jv_md_decide lines 193, 197 and 548, jv_md_cand line 333, and the start of jv_intra without its engine, jv_intra line 206), which jv_mbuf no longer issues in link frames, where an assertion forbids them. That logic is unreachable in the block and waits for removal together with the decision proof's fill cases. The waits of jv_md_decide's commit state (lines 617 and 624) were never taken, a header-only record that ends a link slice (jv_mbuf line 284) is not tested, the wrap of the table-set identifier from 255 to 1 needs 255 builds (about 4.4 million cycles), and the saturation of a histogram count at 2^24 - 1 needs a full 4:4:4 frame of one repeated symbol. The suites top_corner and the long suite are not part of the coverage figure.
+- jv_mbuf, jv_sym, jv_pack and jv_md were laid out at the JPEG-only commit ee8f690, and the link mode and its error handling have changed them since. They are not laid out at the current RTL.
+- make pnr does not pass as a whole. These modules are not laid out yet: jv_regs_qt_q, jv_xfm_col, jv_xfm_quant, jv_huff_build, jv_huff_hist, jv_huff_dht, jv_recw and jv_intra, besides the four units above at their current RTL. The summary fails on each of them as missing.
+- jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
+- jv_recw's first layout at c78c051 (9,190 cells, 2 macros) routed with no violation and met setup at both corners (+324.9 ps at WC, +572.9 ps at BC) and hold at WC (+68.7 ps), but missed hold at BC by 1.0 ps. Its hold margin is raised from 10 to 25 ps in syn/config.mk for the second attempt.
+- jv_intra has 40,931 cells after synthesis alone, past the 40,000-cell limit for one layout. Its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes, in the first iteration at 80 percent with 9,134 violations and 13.9 GB of memory, to free memory for the other runs. It waits to be laid out by its parts.
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
 - jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
-- make synth, make gatesim and make coverage have not been run on the RTL with the link-mode units; their figures above are from the JPEG-only RTL. make coverage's suite list does not include the link suites yet.
+- make gatesim has not been run on the RTL with the link-mode units, and its figure is from the JPEG-only RTL.
 - Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing.
 - Three backdoor tests of the RAM wrappers are skipped in the ASAP7 macro builds, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
