@@ -26,18 +26,6 @@ module jv_xfm_idct
   localparam int unsigned RES_W = SUM_W - SHIFT;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) << (SHIFT - 1);
 
-  // K(u, x) for x = 0 to 3, with K(u, 7 - x) = (-1)^u K(u, x)
-  localparam logic signed [DCT_K_W-1:0] K_HALF[8][4] = '{
-      '{19'sd131072, 19'sd131072, 19'sd131072, 19'sd131072},
-      '{19'sd181802, 19'sd154124, 19'sd102983, 19'sd36163},
-      '{19'sd171254, 19'sd70936, -19'sd70936, -19'sd171254},
-      '{19'sd154124, -19'sd36163, -19'sd181802, -19'sd102983},
-      '{19'sd131072, -19'sd131072, -19'sd131072, 19'sd131072},
-      '{19'sd102983, -19'sd181802, 19'sd36163, 19'sd154124},
-      '{19'sd70936, -19'sd171254, 19'sd171254, -19'sd70936},
-      '{19'sd36163, -19'sd102983, 19'sd154124, -19'sd181802}
-  };
-
   logic [STAGES-1:0] valid_q;
   logic [META_W-1:0] meta_q  [STAGES];
 
@@ -83,12 +71,12 @@ module jv_xfm_idct
       pair_q[0] <= PAIR_W'(coef[0]) + PAIR_W'(coef[4]);
       pair_q[1] <= PAIR_W'(coef[0]) - PAIR_W'(coef[4]);
       for (int x = 0; x < 2; x++) begin
-        even_prod_q[x][0] <= weigh(coef[2], K_HALF[2][x]);
-        even_prod_q[x][1] <= weigh(coef[6], K_HALF[6][x]);
+        even_prod_q[x][0] <= weigh(coef[2], DCT_K_HALF[2][x]);
+        even_prod_q[x][1] <= weigh(coef[6], DCT_K_HALF[6][x]);
       end
       for (int x = 0; x < 4; x++) begin
         for (int i = 0; i < 4; i++) begin
-          odd_prod_q[x][i] <= weigh(coef[2*i+1], K_HALF[2*i+1][x]);
+          odd_prod_q[x][i] <= weigh(coef[2*i+1], DCT_K_HALF[2*i+1][x]);
         end
       end
     end

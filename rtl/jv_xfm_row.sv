@@ -28,18 +28,6 @@ module jv_xfm_row
   localparam int unsigned RES_W = SUM_W - SHIFT;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) << (SHIFT - 1);
 
-  // K(u, x) for x = 0 to 3, with K(u, 7 - x) = (-1)^u K(u, x)
-  localparam logic signed [DCT_K_W-1:0] K_HALF[8][4] = '{
-      '{19'sd131072, 19'sd131072, 19'sd131072, 19'sd131072},
-      '{19'sd181802, 19'sd154124, 19'sd102983, 19'sd36163},
-      '{19'sd171254, 19'sd70936, -19'sd70936, -19'sd171254},
-      '{19'sd154124, -19'sd36163, -19'sd181802, -19'sd102983},
-      '{19'sd131072, -19'sd131072, -19'sd131072, 19'sd131072},
-      '{19'sd102983, -19'sd181802, 19'sd36163, 19'sd154124},
-      '{19'sd70936, -19'sd171254, 19'sd171254, -19'sd70936},
-      '{19'sd36163, -19'sd102983, 19'sd154124, -19'sd181802}
-  };
-
   logic [STAGES-1:0] valid_q;
   logic [META_W-1:0] meta_q  [STAGES];
 
@@ -114,13 +102,13 @@ module jv_xfm_row
       dc_q     <= DC_W'(even_sum_q[0]) + DC_W'(even_sum_q[1]);
       middle_q <= DC_W'(even_sum_q[0]) - DC_W'(even_sum_q[1]);
       for (int i = 0; i < 2; i++) begin
-        even_prod_q[i][0] <= weigh(even_diff_q[0], K_HALF[4*i+2][0]) + ROUND;
-        even_prod_q[i][1] <= weigh(even_diff_q[1], K_HALF[4*i+2][1]);
+        even_prod_q[i][0] <= weigh(even_diff_q[0], DCT_K_HALF[4*i+2][0]) + ROUND;
+        even_prod_q[i][1] <= weigh(even_diff_q[1], DCT_K_HALF[4*i+2][1]);
       end
       for (int i = 0; i < 4; i++) begin
-        odd_prod_q[i][0] <= weigh(EVEN_W'(odd_delay_q[0]), K_HALF[2*i+1][0]) + ROUND;
+        odd_prod_q[i][0] <= weigh(EVEN_W'(odd_delay_q[0]), DCT_K_HALF[2*i+1][0]) + ROUND;
         for (int x = 1; x < 4; x++) begin
-          odd_prod_q[i][x] <= weigh(EVEN_W'(odd_delay_q[x]), K_HALF[2*i+1][x]);
+          odd_prod_q[i][x] <= weigh(EVEN_W'(odd_delay_q[x]), DCT_K_HALF[2*i+1][x]);
         end
       end
     end
