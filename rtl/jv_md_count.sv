@@ -4,8 +4,7 @@ module jv_md_count
   import jv_pkg::*;
   import jv_sym_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 4,
-    localparam int unsigned PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 4
 ) (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
@@ -42,90 +41,30 @@ module jv_md_count
     output logic                                                  busy_o
 );
 
-  localparam int unsigned GROUPS = BLOCK_COEFS / LEN_LANES;
-  localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned LANE_W = $clog2(LEN_LANES);
   localparam logic [2:0] LAST_U = 3'd7;
-  // a lane's size and three zrl codes, and four lanes with the dc and eob codes, fit these
-  // widths at the largest length a lane can return
-  localparam int unsigned LANE_BITS_W = CLEN_W + 2;
-  localparam int unsigned GROUP_BITS_W = LANE_BITS_W + 2;
 
   typedef enum logic {
     CNT_RUN,
     CNT_DRAIN
   } cnt_state_e;
 
-  function automatic logic [PTR_W-1:0] next_entry(logic [PTR_W-1:0] entry);
-    return entry == PTR_W'(DEPTH - 1) ? '0 : entry + 1'b1;
-  endfunction
+  typedef struct packed {
+    logic              last_block;
+    jv_comp_e          comp;
+    logic [COEF_W-1:0] dc;
+  } entry_t;
 
-  // column sizes
-  logic [7:0][SIZE_W-1:0] column_size;
-
-  always_comb begin
-    for (int v = 0; v < 8; v++) begin
-      column_size[v] = value_size(DIFF_W'($signed(xfm_out_col_i[v])));
-    end
-  end
-
-  // count buffer, sizes by zigzag position
-  logic [SIZE_W-1:0] size_q[DEPTH][BLOCK_COEFS];
-  logic [COEF_W-1:0] dc_q[DEPTH];
-  jv_comp_e comp_q[DEPTH];
-  logic last_block_q[DEPTH];
-  logic [DEPTH-1:0] full_q;
-  logic [PTR_W-1:0] rx_entry_q;
+  // block receive
   logic rx_block_end;
-  logic [PTR_W-1:0] count_entry_q;
-  logic count_block_end;
+  jv_comp_e rx_comp;
+  logic rx_chroma;
+  entry_t rx_info;
 
   assign rx_block_end = xfm_out_valid_i && xfm_out_u_i == LAST_U;
   assign rx_done_o = rx_block_end && xfm_out_tag_i.last_block;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_entry_q <= '0;
-      full_q <= '0;
-    end else begin
-      if (rx_block_end) begin
-        rx_entry_q <= next_entry(rx_entry_q);
-        full_q[rx_entry_q] <= 1'b1;
-      end
-      if (count_block_end) begin
-        full_q[count_entry_q] <= 1'b0;
-      end
-    end
-  end
-
-  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
-    logic write;
-
-    assign write = xfm_out_valid_i && rx_entry_q == PTR_W'(e);
-
-    for (genvar z = 1; z < BLOCK_COEFS; z++) begin : g_position
-      always_ff @(posedge clk_i) begin
-        if (write && xfm_out_u_i == 3'(ZIGZAG[z] % 8)) begin
-          size_q[e][z] <= column_size[ZIGZAG[z]/8];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (write && xfm_out_u_i == '0) begin
-        dc_q[e]   <= xfm_out_col_i[0];
-        comp_q[e] <= block_comp(chroma_i, xfm_out_tag_i.block);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        last_block_q[e] <= 1'b0;
-      end else if (write && xfm_out_u_i == '0) begin
-        last_block_q[e] <= xfm_out_tag_i.last_block;
-      end
-    end
-  end
+  assign rx_comp = block_comp(chroma_i, xfm_out_tag_i.block);
+  assign rx_chroma = rx_comp != COMP_Y;
+  assign rx_info = '{last_block: xfm_out_tag_i.last_block, comp: rx_comp, dc: xfm_out_col_i[0]};
 
   // coefficient slot write
   logic wr_en_q;
@@ -159,53 +98,66 @@ module jv_md_count
 
   // count state
   cnt_state_e state_q;
-  logic fresh_q;
   logic started_q;
-  logic [GROUPS-1:0] groups_left_q;
-  logic [POS_W-1:0] last_pos_q;
   logic [NUM_COMPONENTS-1:0][COEF_W-1:0] pred_q;
   logic [MCU_BITS_W-1:0] coded_acc_q;
   logic [MCU_BITS_W-1:0] fallback_acc_q;
   logic result_valid_q;
   logic pipe_busy;
 
-  // current entry
-  logic [BLOCK_COEFS-1:0][SIZE_W-1:0] sizes;
-  logic [BLOCK_COEFS-1:0] nonzero;
-  logic [GROUPS-1:0] group_mask;
-  logic entry_chroma;
-  jv_comp_e entry_comp;
+  // block and group lanes
+  logic entry_ready;
+  logic entry_first;
+  entry_t entry;
+  logic step;
+  logic block_end;
+  logic [SIZE_W-1:0] dc_cat;
+  logic fallback_valid;
+  logic [MCU_BITS_W-1:0] fallback_bits;
+  logic total_valid;
+  logic [MCU_BITS_W-1:0] total;
 
-  always_comb begin
-    sizes[0] = '0;
-    for (int z = 1; z < BLOCK_COEFS; z++) begin
-      sizes[z] = size_q[count_entry_q][z];
-    end
-  end
-
-  assign entry_comp   = comp_q[count_entry_q];
-  assign entry_chroma = entry_comp != COMP_Y;
-
-  always_comb begin
-    for (int z = 0; z < BLOCK_COEFS; z++) begin
-      nonzero[z] = sizes[z] != '0;
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      group_mask[g] = |nonzero[g*LEN_LANES+:LEN_LANES];
-    end
-  end
+  jv_md_lanes #(
+      .DEPTH (DEPTH),
+      .INFO_W($bits(entry_t))
+  ) u_lanes (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .col_valid_i     (xfm_out_valid_i),
+      .col_i           (xfm_out_col_i),
+      .col_u_i         (xfm_out_u_i),
+      .col_chroma_i    (rx_chroma),
+      .col_info_i      (rx_info),
+      .entry_ready_o   (entry_ready),
+      .entry_first_o   (entry_first),
+      .entry_info_o    (entry),
+      .step_i          (step),
+      .block_end_o     (block_end),
+      .lane_dc_size_i  (dc_cat),
+      .len_rd_valid_o  (len_rd_valid_o),
+      .len_rd_table_o  (len_rd_table_o),
+      .len_rd_symbol_o (len_rd_symbol_o),
+      .len_rd_len_i    (len_rd_len_i),
+      .dc_len_i        (dc_len_i),
+      .eob_len_i       (eob_len_i),
+      .zrl_len_i       (zrl_len_i),
+      .fallback_valid_o(fallback_valid),
+      .fallback_bits_o (fallback_bits),
+      .total_valid_o   (total_valid),
+      .total_o         (total),
+      .busy_o          (pipe_busy)
+  );
 
   // job dispatch
   logic head_mcu;
   logic row_start;
-  logic step;
   logic take_other;
   logic result_free;
 
   assign head_mcu = job_valid_i && job_i.kind == JOB_MCU;
   assign row_start = job_i.mcu_x == '0;
   assign result_free = !result_valid_q || res_ready_i;
-  assign step = state_q == CNT_RUN && head_mcu && full_q[count_entry_q];
+  assign step = state_q == CNT_RUN && head_mcu && entry_ready;
   assign take_other = state_q == CNT_RUN && job_valid_i && !head_mcu && !pipe_busy && result_free;
 
   // dc difference
@@ -213,52 +165,18 @@ module jv_md_count
   logic signed [DIFF_W-1:0] dc_diff;
 
   assign pred = !started_q && row_start ? '0 : pred_q;
-  assign dc_diff = DIFF_W'($signed(dc_q[count_entry_q])) - DIFF_W'($signed(pred[entry_comp]));
-
-  // group walk, the runs and bit counts of a group follow in the next stages
-  logic [GROUPS-1:0] groups;
-  logic [GROUP_W-1:0] group;
-  logic [GROUPS-1:0] groups_next;
-  logic [POS_W-1:0] last_pos;
-  logic [POS_W-1:0] group_last_pos;
-  logic [LEN_LANES-1:0][SIZE_W-1:0] group_sizes;
-
-  assign groups = fresh_q ? group_mask : groups_left_q;
-  assign group = GROUP_W'(lowest_one(BLOCK_COEFS'(groups)));
-  assign groups_next = groups & ~(GROUPS'(1) << group);
-  assign last_pos = fresh_q ? '0 : last_pos_q;
-  assign count_block_end = step && groups_next == '0;
-
-  always_comb begin
-    group_last_pos = last_pos;
-    for (int i = 0; i < LEN_LANES; i++) begin
-      group_sizes[i] = sizes[{group, LANE_W'(i)}];
-      if (nonzero[{group, LANE_W'(i)}]) begin
-        group_last_pos = {group, LANE_W'(i)};
-      end
-    end
-  end
+  assign dc_diff = DIFF_W'($signed(entry.dc)) - DIFF_W'($signed(pred[entry.comp]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= CNT_RUN;
-      fresh_q <= 1'b1;
+      state_q   <= CNT_RUN;
       started_q <= 1'b0;
-      count_entry_q <= '0;
-      groups_left_q <= '0;
-      last_pos_q <= '0;
     end else begin
       if (step) begin
         started_q <= 1'b1;
-        fresh_q <= count_block_end;
-        groups_left_q <= groups_next;
-        last_pos_q <= group_last_pos;
-        if (count_block_end) begin
-          count_entry_q <= next_entry(count_entry_q);
-          if (last_block_q[count_entry_q]) begin
-            state_q <= CNT_DRAIN;
-          end
-        end
+      end
+      if (block_end && entry.last_block) begin
+        state_q <= CNT_DRAIN;
       end
       if (job_pop_o) begin
         state_q   <= CNT_RUN;
@@ -271,191 +189,24 @@ module jv_md_count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pred_q <= '0;
-    end else if (step && fresh_q) begin
+    end else if (step && entry_first) begin
       pred_q <= pred;
-      pred_q[entry_comp] <= dc_q[count_entry_q];
+      pred_q[entry.comp] <= entry.dc;
     end else if (take_other && row_start) begin
       pred_q <= '0;
     end
   end
 
-  // group registered for the lane stage
-  logic lane_step_q;
-  logic lane_first_q;
-  logic lane_chroma_q;
-  logic lane_eob_q;
-  logic [GROUP_W-1:0] lane_group_q;
-  logic [POS_W-1:0] lane_prev_q;
-  logic [LEN_LANES-1:0][SIZE_W-1:0] lane_size_q;
+  // dc difference registered for the lane stage
   logic signed [DIFF_W-1:0] lane_dc_diff_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_step_q <= 1'b0;
-    end else begin
-      lane_step_q <= step;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (step) begin
-      lane_first_q <= fresh_q;
-      lane_chroma_q <= entry_chroma;
-      lane_eob_q <= !nonzero[LAST_POS];
-      lane_group_q <= group;
-      lane_prev_q <= last_pos;
-      lane_size_q <= group_sizes;
       lane_dc_diff_q <= dc_diff;
     end
   end
 
-  // runs, symbols and side bits of each lane
-  logic [LEN_LANES-1:0] lane_valid;
-  logic [LEN_LANES-1:0][SYM_W-1:0] lane_symbol;
-  logic [LEN_LANES-1:0][LANE_BITS_W-1:0] lane_side;
-
-  always_comb begin
-    logic [POS_W-1:0] prev;
-    prev = lane_prev_q;
-    for (int i = 0; i < LEN_LANES; i++) begin
-      logic [POS_W-1:0] position;
-      logic [POS_W-1:0] run;
-      position = {lane_group_q, LANE_W'(i)};
-      run = position - prev - 1'b1;
-      lane_valid[i] = lane_size_q[i] != '0;
-      lane_symbol[i] = {run[3:0], lane_size_q[i]};
-      lane_side[i] = LANE_BITS_W'(lane_size_q[i]);
-      if (run[4]) begin
-        lane_side[i] = lane_side[i] + LANE_BITS_W'(zrl_len_i[lane_chroma_q]);
-      end
-      if (run[5]) begin
-        lane_side[i] = lane_side[i] + LANE_BITS_W'({zrl_len_i[lane_chroma_q], 1'b0});
-      end
-      if (!lane_valid[i]) begin
-        lane_side[i] = '0;
-      end
-      prev = lane_valid[i] ? position : prev;
-    end
-  end
-
-  // dc category and code bits of the first group
-  logic [SIZE_W-1:0] dc_cat;
-  logic [LANE_BITS_W-1:0] dc_bits;
-
-  assign dc_cat  = value_size(lane_dc_diff_q);
-  assign dc_bits = LANE_BITS_W'(dc_len_i[lane_chroma_q][dc_cat]) + LANE_BITS_W'(dc_cat);
-
-  // length look-up
-  logic [LEN_LANES-1:0] rd_valid_q;
-  jv_table_e [LEN_LANES-1:0] rd_table_q;
-  logic [LEN_LANES-1:0][SYM_W-1:0] rd_symbol_q;
-  logic issue_valid_q;
-  logic issue_first_q;
-  logic issue_eob_q;
-  logic [LEN_LANES-1:0][LANE_BITS_W-1:0] issue_side_q;
-  logic [LANE_BITS_W-1:0] issue_dc_bits_q;
-  logic [CLEN_W-1:0] issue_eob_len_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= '0;
-      issue_valid_q <= 1'b0;
-    end else begin
-      rd_valid_q <= lane_step_q ? lane_valid : '0;
-      issue_valid_q <= lane_step_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lane_step_q) begin
-      for (int i = 0; i < LEN_LANES; i++) begin
-        rd_table_q[i] <= lane_chroma_q ? TBL_AC_CHROMA : TBL_AC_LUMA;
-      end
-      rd_symbol_q <= lane_symbol;
-      issue_first_q <= lane_first_q;
-      issue_eob_q <= lane_eob_q;
-      issue_side_q <= lane_side;
-      issue_dc_bits_q <= dc_bits;
-      issue_eob_len_q <= eob_len_i[lane_chroma_q];
-    end
-  end
-
-  assign len_rd_valid_o  = rd_valid_q;
-  assign len_rd_table_o  = rd_table_q;
-  assign len_rd_symbol_o = rd_symbol_q;
-
-  // side bits of the group, with dc and eob bits on the first group of a block
-  logic [LANE_BITS_W-1:0] head_bits;
-  logic [LANE_BITS_W-1:0] fallback_bits;
-  logic [1:0][GROUP_BITS_W-1:0] pair_bits;
-  logic [GROUP_BITS_W-1:0] side_bits;
-
-  always_comb begin
-    head_bits = '0;
-    fallback_bits = '0;
-    if (issue_first_q) begin
-      head_bits = issue_dc_bits_q + (issue_eob_q ? LANE_BITS_W'(issue_eob_len_q) : '0);
-      fallback_bits = issue_dc_bits_q + LANE_BITS_W'(issue_eob_len_q);
-    end
-    for (int i = 0; i < 2; i++) begin
-      pair_bits[i] = GROUP_BITS_W'(issue_side_q[2*i]) + GROUP_BITS_W'(issue_side_q[2*i+1]);
-    end
-    side_bits = pair_bits[0] + pair_bits[1] + GROUP_BITS_W'(head_bits);
-  end
-
-  // align the side bits with the returned lengths
-  logic [LEN_LAT-1:0] delay_valid_q;
-  logic [LEN_LAT-1:0][LEN_LANES-1:0] delay_lanes_q;
-  logic [LEN_LAT-1:0][GROUP_BITS_W-1:0] delay_side_q;
-  logic [LANE_BITS_W-1:0] delay_fallback_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delay_valid_q <= '0;
-    end else begin
-      delay_valid_q[0] <= issue_valid_q;
-      for (int i = 1; i < LEN_LAT; i++) begin
-        delay_valid_q[i] <= delay_valid_q[i-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    delay_lanes_q[0] <= rd_valid_q;
-    delay_side_q[0]  <= side_bits;
-    delay_fallback_q <= fallback_bits;
-    for (int i = 1; i < LEN_LAT; i++) begin
-      delay_lanes_q[i] <= delay_lanes_q[i-1];
-      delay_side_q[i]  <= delay_side_q[i-1];
-    end
-  end
-
-  logic [MCU_BITS_W-1:0] group_bits;
-  logic total_valid_q;
-  logic [MCU_BITS_W-1:0] total_q;
-
-  always_comb begin
-    group_bits = MCU_BITS_W'(delay_side_q[LEN_LAT-1]);
-    for (int i = 0; i < LEN_LANES; i++) begin
-      if (delay_lanes_q[LEN_LAT-1][i]) begin
-        group_bits = group_bits + MCU_BITS_W'(len_rd_len_i[i]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      total_valid_q <= 1'b0;
-    end else begin
-      total_valid_q <= delay_valid_q[LEN_LAT-1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    total_q <= group_bits;
-  end
-
-  assign pipe_busy = lane_step_q || issue_valid_q || |delay_valid_q || total_valid_q;
+  assign dc_cat = value_size(lane_dc_diff_q);
 
   // accumulation and result
   logic finish;
@@ -472,11 +223,11 @@ module jv_md_count
       fallback_acc_q <= '0;
       result_valid_q <= 1'b0;
     end else begin
-      if (total_valid_q) begin
-        coded_acc_q <= coded_acc_q + total_q;
+      if (total_valid) begin
+        coded_acc_q <= coded_acc_q + total;
       end
-      if (delay_valid_q[0]) begin
-        fallback_acc_q <= fallback_acc_q + MCU_BITS_W'(delay_fallback_q);
+      if (fallback_valid) begin
+        fallback_acc_q <= fallback_acc_q + fallback_bits;
       end
       if (finish) begin
         coded_acc_q <= '0;
@@ -509,22 +260,17 @@ module jv_md_count
   assign res_job_o = result_job_q;
   assign res_coded_o = result_coded_q;
   assign res_fallback_o = result_fallback_q;
-  assign block_done_o = count_block_end;
+  assign block_done_o = block_end;
   assign busy_o = state_q != CNT_RUN || pipe_busy || result_valid_q;
 
   // checks
   `JV_ASSERT_HS(result_hs_a, res_valid_o, res_ready_i, {res_job_o, res_coded_o, res_fallback_o})
-  `JV_ASSERT_NEVER(rx_overrun_a, xfm_out_valid_i && xfm_out_u_i == '0 && full_q[rx_entry_q])
   `JV_ASSERT_NEVER(rx_orphan_a, xfm_out_valid_i && !rx_slot_valid_i)
-  `JV_ASSERT(column_order_a,
-             xfm_out_valid_i && xfm_out_u_i != LAST_U |=> xfm_out_valid_i && xfm_out_u_i == $past
-             (xfm_out_u_i) + 1'b1)
   `JV_ASSERT(column_tag_a, xfm_out_valid_i && xfm_out_u_i != '0 |-> $stable(xfm_out_tag_i))
   `JV_ASSERT_NEVER(
       last_block_a,
       rx_block_end && xfm_out_tag_i.last_block != (xfm_out_tag_i.block == blocks_per_mcu(chroma_i
       ) - 1'b1))
-  `JV_ASSERT_NEVER(dc_range_a, lane_step_q && lane_first_q && dc_cat >= SIZE_W'(DC_SYMS))
   `JV_ASSERT_NEVER(pipe_overrun_a, step && state_q != CNT_RUN)
 
 endmodule

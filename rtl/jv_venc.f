@@ -11,6 +11,7 @@ jv_regs_div.sv
 jv_regs_qt.sv
 jv_regs.sv
 jv_mbuf.sv
+jv_md_lanes.sv
 jv_md_count.sv
 jv_md_bits.sv
 jv_md_ssd.sv
