@@ -245,7 +245,7 @@ The write master is used by link frames only, as given in section "Reference wri
 Reset
 -----
 
-There is one reset domain, so no part of the block can be reset alone. While ``rst_ni`` is low, ``apb_pready_o``, ``apb_pslverr_o``, ``rec_tready_o``, ``bs_tvalid_o``, ``bs_tlast_o``, ``axi_bready_o``, ``loss_ready_o`` and ``irq_o`` are low. The other outputs are not specified during reset, except the constant outputs of the write master. Assertion of ``rst_ni`` takes effect at once, and a low pulse of one clock period is long enough. The deassertion passes through a two-stage synchronizer. The block then clears its histogram banks and sets every quantization entry to 1 in a sweep of 256 cycles.
+There is one reset domain, so no part of the block can be reset alone. While ``rst_ni`` is low, ``apb_pready_o``, ``apb_pslverr_o``, ``rec_tready_o``, ``bs_tvalid_o``, ``bs_tlast_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_bready_o``, ``loss_ready_o`` and ``irq_o`` are low. The other outputs are not specified during reset, except the constant outputs of the write master. Assertion of ``rst_ni`` takes effect at once, and a low pulse of one clock period is long enough. The deassertion passes through a two-stage synchronizer. The block then clears its histogram banks and sets every quantization entry to 1 in a sweep of 256 cycles.
 
 Count the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high as edge 1. The first transfer on each port then completes as follows.
 
@@ -267,7 +267,7 @@ Count the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high as 
    * - write address and data (AW, W)
      - only once a link frame produces reconstruction
 
-A reset returns every register, counter and quantization entry to its reset value, makes the built-in default table set current, discards a built set not yet installed and restarts the frame number at 0. A reset in the middle of traffic abandons every frame in flight, so whatever the receiver already holds of such a frame is incomplete. The stream restarts with the frame-header packet of the first frame after reset.
+A reset returns every register, counter and quantization entry to its reset value, makes the built-in default table set current, discards a built set not yet installed and restarts the frame number at 0. A reset in the middle of traffic abandons every frame in flight, so whatever the receiver already holds of such a frame is incomplete. The write master shares its reset with the memory it writes, as AXI4 requires, so a burst or response in flight at reset is abandoned on both sides, and the tiles it carried hold undefined data. The stream restarts with the frame-header packet of the first frame after reset.
 
 Record format
 -------------

@@ -401,7 +401,7 @@ with R the number of MB rows, which are the rows that the luma prediction reads.
 Errors in the link mode
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Record errors raise the events of section "Errors" and end slices, so the link mode has no fill MBs. jv_mbuf is at the next MB position P of the open slice. Once the frame's last position has passed, whether coded or dropped, a record is discarded with EXTRA_REC as in section "Errors".
+Record errors raise the events of section "Errors" and end slices, so the link mode has no fill MBs. jv_mbuf is at the next MB position P of the open slice. Once the frame's last position has passed, whether coded or dropped, a record is discarded with EXTRA_REC as in section "Errors", and the table below no longer applies.
 
 .. list-table::
    :header-rows: 1
@@ -411,7 +411,7 @@ Record errors raise the events of section "Errors" and end slices, so the link m
    * - short or overlong, at P
      - SHORT_REC or LONG_REC, the open slice ends after the MB before P, the record is discarded with its excess beats up to TLAST
    * - ahead of P inside the frame
-     - ORDER, the open slice ends after the MB before P, and every slice after it and before the record's slice is emitted empty. The record is taken at its own position when that is the first MB of its slice. Otherwise its slice is emitted empty too and the record is discarded.
+     - ORDER, the open slice ends after the MB before P, and every slice after it and before the record's slice is emitted empty. When the record's position is the first MB of its slice, the record is taken there. Otherwise the record is discarded, and its slice is emitted empty too unless it is the open slice.
    * - behind P, at or after the position at which a slice of the frame last ended early
      - discarded without an event, as one of the rest of that slice's records
    * - any other record behind P, or outside the frame

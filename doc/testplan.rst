@@ -49,8 +49,8 @@ Suites
      - LinkSequences, VectorsPastEdges, FallbackFromFirstMb, BudgetBelowLimit, QuantEntryOne, IntraRequests, LinkSliceLatency, CountedBits, CyclesPerMb, ExtremeResiduals, LastMbBudget, WriteErrors, LinkRecordErrors, ResetMidLinkFrame, FrameDoneTiming
      - link sequences of three sizes with panning, still and fresh content and pauses on every port, every MB type and intra mode decided, vectors past every frame edge and beyond VRANGE, a budget at the frame-start limit that makes every MB a fallback and one below it that is rejected, an entry of 1 in either table of the frame's bank, intra frames after reset and after a size change but not after JPEG frames or a rejected frame, the DR-1 latency with all-nonzero MBs, SLICE_BITS across changing vector predictors, cycles per MB, residuals of plus and minus 255 at entries of 2, a budget that the last MB's cost decides, write error responses, record errors, a reset with writes outstanding, and FRAME_DONE after the later of the last beat and the last write response
    * - top_link_err
-     - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader
-     - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, and a parity error while the frame header reads the code lengths
+     - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader, HeaderOnlyInEndedSlice, ResetMidLinkTraffic
+     - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, a parity error while the frame header reads the code lengths, header-only records among the rest of an ended slice, at the first MB of the next slice and as the last record of the frame, and resets with AW, W or B pending while records are accepted and the output is held, with the first transfer on every port after each reset
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
