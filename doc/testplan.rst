@@ -24,6 +24,21 @@ Suites
    * - huff, huff_canon
      - twelve tests
      - lengths and codes against the reference, prefix-free sets with the all-ones code unused, optimal cost for a 16-bit limit, one-symbol, Fibonacci and equal histograms, minimum codes 0, 0, 4, 10, 26, 58, histogram hazards, build cycles
+   * - huff_sets
+     - test_parity_default_per_slice, test_set_id_wrap, test_hist_saturation_near_limit
+     - jv_huff whole against the model's builder: the per-slice default flag after parity errors, set identifiers 1 to 255 and then 1 over 283 frames with parity errors before and after the wrap, and a luma DC count held at 2^24 - 1 after a bank preloaded 2,048 events short of it
+   * - intra
+     - test_frames_random, test_ties, test_last_columns, test_timing, test_reset_mid_mb
+     - predictors, SAD choice and tie order, residuals and reconstruction against a Python reference, the last MB columns, chain latency, reset in mid-MB
+   * - md_link
+     - test_link_frames, test_link_guard, test_link_abort, test_link_reset, test_link_random, test_link_close, test_link_region, test_link_drops, test_link_slice_set, test_link_header_abort
+     - jv_md with the real transform and intra chain against the model's decisions, costs and guard, aborts, resets, region checks, dropped MBs, the set of each slice and the commit rate
+   * - sym
+     - test_link_symbols, test_link_abort_and_jpeg, test_link_dropped, test_drop_rate
+     - link-mode symbols and side information against the model, aborts between JPEG and link frames, dropped MBs and their rate
+   * - recw
+     - test_frames_with_backpressure, test_full_range_addresses, test_throughput, test_errors_and_stalls, test_lost_rows, test_reset_mid_traffic
+     - burst addresses and data against the tile layout under AW, W and B backpressure, address range, write rate, error responses, the rows reported lost, reset with bursts outstanding
    * - pack
      - seven tests
      - header bytes per chroma format, random streams with backpressure, rates, a stuffed 0xFF before a marker, parity aborts, libjpeg-turbo decode, reset mid-frame
@@ -57,6 +72,9 @@ Suites
    * - top_link_full_frame
      - FullFrameLinkPair
      - an intra and a predicted 1920x1080 link frame with adaptation, checked like every link frame, and the average cycles per MB including the table build against 450 (DR-12), under ``make test-long`` outside CI
+   * - huff_sets_long
+     - test_hist_saturation
+     - a luma DC count taken to 2^24 - 1 and past it by real events alone, under ``make test-long`` outside CI
 
 Link-mode frames
 ----------------
