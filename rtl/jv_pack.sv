@@ -2,6 +2,7 @@
 
 module jv_pack
   import jv_pkg::*;
+  import jv_pack_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -69,7 +70,6 @@ module jv_pack
     output logic                    ev_frame_done_o
 );
 
-  localparam int unsigned COUNT_W = 4;
   localparam int unsigned FIFO_DEPTH = 16;
   // cycles from symbol acceptance to the output queue, one word each at most
   localparam int unsigned IN_FLIGHT = 7;
@@ -134,25 +134,13 @@ module jv_pack
 
   // slice data
   logic bits_valid;
-  logic [BS_KW-1:0][7:0] bits_data;
-  logic [COUNT_W-1:0] bits_count;
-  logic bits_last;
-  logic bits_eoi;
-  jv_tuser_t bits_tuser;
+  jv_group_t bits_group;
 
   // output groups, before and after the link framing
   logic grp_valid;
-  logic [BS_KW-1:0][7:0] grp_data;
-  logic [COUNT_W-1:0] grp_count;
-  logic grp_last;
-  logic grp_eoi;
-  jv_tuser_t grp_tuser;
+  jv_group_t grp;
   logic out_valid;
-  logic [BS_KW-1:0][7:0] out_data;
-  logic [COUNT_W-1:0] out_count;
-  logic out_last;
-  logic out_eoi;
-  jv_tuser_t out_tuser;
+  jv_group_t out;
   logic slice_open;
   logic slice_opened;
   logic link_idle;
@@ -271,11 +259,11 @@ module jv_pack
       .lk_len_i      (lk_len_i),
       .lk_perr_i     (lk_perr_i),
       .grp_valid_o   (bits_valid),
-      .grp_data_o    (bits_data),
-      .grp_count_o   (bits_count),
-      .grp_last_o    (bits_last),
-      .grp_eoi_o     (bits_eoi),
-      .grp_tuser_o   (bits_tuser),
+      .grp_data_o    (bits_group.data),
+      .grp_count_o   (bits_group.count),
+      .grp_last_o    (bits_group.last),
+      .grp_eoi_o     (bits_group.eoi),
+      .grp_tuser_o   (bits_group.tuser),
       .busy_o        (bits_busy),
       .abort_o       (abort_o),
       .aborted_o     (aborted),
@@ -289,18 +277,13 @@ module jv_pack
   // the header is fully issued before the first symbol is taken, so the sources never meet
   always_comb begin
     grp_valid = hdr_valid || bits_valid;
+    grp = bits_group;
     if (hdr_valid) begin
-      grp_data  = {56'b0, hdr_byte};
-      grp_count = COUNT_W'(1);
-      grp_last  = hdr_last;
-      grp_eoi   = 1'b0;
-      grp_tuser = hdr_tuser;
-    end else begin
-      grp_data  = bits_data;
-      grp_count = bits_count;
-      grp_last  = bits_last;
-      grp_eoi   = bits_eoi;
-      grp_tuser = bits_tuser;
+      grp.data  = {56'b0, hdr_byte};
+      grp.count = GROUP_COUNT_W'(1);
+      grp.last  = hdr_last;
+      grp.eoi   = 1'b0;
+      grp.tuser = hdr_tuser;
     end
   end
 
@@ -315,18 +298,10 @@ module jv_pack
       .sym_valid_i  (sym_valid_i),
       .sym_dflt_i   (sym_dflt_i),
       .grp_valid_i  (grp_valid),
-      .grp_data_i   (grp_data),
-      .grp_count_i  (grp_count),
-      .grp_last_i   (grp_last),
-      .grp_eoi_i    (grp_eoi),
+      .grp_i        (grp),
       .grp_perr_i   (link_perr),
-      .grp_tuser_i  (grp_tuser),
       .grp_valid_o  (out_valid),
-      .grp_data_o   (out_data),
-      .grp_count_o  (out_count),
-      .grp_last_o   (out_last),
-      .grp_eoi_o    (out_eoi),
-      .grp_tuser_o  (out_tuser),
+      .grp_o        (out),
       .open_o       (slice_open),
       .opened_o     (slice_opened),
       .idle_o       (link_idle)
@@ -341,11 +316,11 @@ module jv_pack
       .rst_ni             (rst_ni),
       .link_i             (link),
       .grp_valid_i        (out_valid),
-      .grp_data_i         (out_data),
-      .grp_count_i        (out_count),
-      .grp_last_i         (out_last),
-      .grp_eoi_i          (out_eoi),
-      .grp_tuser_i        (out_tuser),
+      .grp_data_i         (out.data),
+      .grp_count_i        (out.count),
+      .grp_last_i         (out.last),
+      .grp_eoi_i          (out.eoi),
+      .grp_tuser_i        (out.tuser),
       .room_o             (room),
       .idle_o             (out_idle),
       .bs_tvalid_o        (bs_tvalid_o),

@@ -2,6 +2,7 @@
 
 module jv_pack_hdr
   import jv_pkg::*;
+  import jv_pack_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -45,12 +46,6 @@ module jv_pack_hdr
     HS_TAIL
   } state_e;
 
-  typedef enum logic [1:0] {
-    SRC_CONST,
-    SRC_QT,
-    SRC_DHT
-  } source_e;
-
   // byte counts of the fixed parts
   localparam logic [7:0] LEAD_LAST = 8'd5;
   localparam logic [7:0] QT_LAST = 8'd63;
@@ -67,7 +62,7 @@ module jv_pack_hdr
   logic last_byte;
   logic [15:0] dht_length_q;
   logic [7:0] const_byte;
-  source_e source;
+  jv_hdr_source_e source;
   logic [7:0] tail_last;
   logic [7:0] ht_last;
 
@@ -151,7 +146,7 @@ module jv_pack_hdr
   // byte source of the current step
   always_comb begin
     const_byte = 8'h00;
-    source = SRC_CONST;
+    source = HDR_CONST;
     last_byte = 1'b0;
     case (state_q)
       HS_LEAD: begin
@@ -164,7 +159,7 @@ module jv_pack_hdr
         endcase
       end
       HS_QT_ID: const_byte = {7'b0, table_q[0]};
-      HS_QT: source = SRC_QT;
+      HS_QT: source = HDR_QT;
       HS_HT_LEAD: begin
         case (index_q[1:0])
           2'd0: const_byte = 8'hFF;
@@ -174,7 +169,7 @@ module jv_pack_hdr
         endcase
       end
       HS_HT_ID: const_byte = {3'b0, table_q[0], 3'b0, table_q[1]};
-      HS_HT: source = SRC_DHT;
+      HS_HT: source = HDR_TABLE;
       HS_TAIL: begin
         const_byte = tail_byte(index_q, chroma_i, 16'(height_i), 16'(width_i), 16'(mcu_cols_i));
         last_byte  = index_q == tail_last;
@@ -257,57 +252,28 @@ module jv_pack_hdr
   assign busy_o = state_q != HS_IDLE;
   assign done_o = issue && last_byte;
 
-  // read latency alignment, quantization entries after one cycle and DHT bytes after two
-  logic h1_valid_q;
-  source_e h1_source_q;
-  logic [7:0] h1_byte_q;
-  logic h1_last_q;
-  logic h2_valid_q;
-  logic h2_dht_q;
-  logic [7:0] h2_byte_q;
-  logic h2_last_q;
-  logic out_valid_q;
-  logic [7:0] out_byte_q;
-  logic out_last_q;
+  // read latency alignment
+  // verilator lint_off UNUSEDSIGNAL
+  // the DHT store has no parity flag to follow its bytes
+  logic dht_taken;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      h1_valid_q  <= 1'b0;
-      h2_valid_q  <= 1'b0;
-      out_valid_q <= 1'b0;
-    end else begin
-      h1_valid_q  <= issue;
-      h2_valid_q  <= h1_valid_q;
-      out_valid_q <= h2_valid_q;
-    end
-  end
+  jv_pack_hdr_align u_align (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (issue),
+      .source_i     (source),
+      .byte_i       (const_byte),
+      .last_i       (last_byte),
+      .qt_data_i    (qt_rd_data_i),
+      .table_data_i (dht_rd_data_i),
+      .valid_o      (grp_valid_o),
+      .byte_o       (grp_byte_o),
+      .last_o       (grp_last_o),
+      .table_taken_o(dht_taken)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      h1_source_q <= source;
-      h1_byte_q   <= const_byte;
-      h1_last_q   <= last_byte;
-    end
-    if (h1_valid_q) begin
-      h2_dht_q  <= h1_source_q == SRC_DHT;
-      h2_byte_q <= h1_source_q == SRC_QT ? qt_rd_data_i : h1_byte_q;
-      h2_last_q <= h1_last_q;
-    end
-    if (h2_valid_q) begin
-      out_byte_q <= h2_dht_q ? dht_rd_data_i : h2_byte_q;
-      out_last_q <= h2_last_q;
-    end
-  end
-
-  assign grp_valid_o = out_valid_q;
-  assign grp_byte_o  = out_byte_q;
-  assign grp_last_o  = out_last_q;
-
-  always_comb begin
-    grp_tuser_o = '0;
-    grp_tuser_o.kind = PKT_JPEG_HEADER;
-    grp_tuser_o.frame_num = frame_num_i;
-  end
+  assign grp_tuser_o = packet_tuser(PKT_JPEG_HEADER, frame_num_i, '0);
 
   // checks
   `JV_ASSERT(start_idle_a, !start_i || state_q == HS_IDLE)

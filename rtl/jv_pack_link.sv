@@ -2,9 +2,8 @@
 
 module jv_pack_link
   import jv_pkg::*;
-#(
-    localparam int unsigned COUNT_W = 4
-) (
+  import jv_pack_pkg::*;
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -20,21 +19,13 @@ module jv_pack_link
     input logic sym_dflt_i,
 
     // byte groups of the header and of the slice data
-    input logic                         grp_valid_i,
-    input logic      [  BS_KW-1:0][7:0] grp_data_i,
-    input logic      [COUNT_W-1:0]      grp_count_i,
-    input logic                         grp_last_i,
-    input logic                         grp_eoi_i,
-    input logic                         grp_perr_i,
-    input jv_tuser_t                    grp_tuser_i,
+    input logic      grp_valid_i,
+    input jv_group_t grp_i,
+    input logic      grp_perr_i,
 
     // byte groups with the packet framing
-    output logic                         grp_valid_o,
-    output logic      [  BS_KW-1:0][7:0] grp_data_o,
-    output logic      [COUNT_W-1:0]      grp_count_o,
-    output logic                         grp_last_o,
-    output logic                         grp_eoi_o,
-    output jv_tuser_t                    grp_tuser_o,
+    output logic      grp_valid_o,
+    output jv_group_t grp_o,
 
     // slice open for data, and the pulse that opens it
     output logic open_o,
@@ -71,17 +62,13 @@ module jv_pack_link
   logic send_crc;
   logic send_open;
   logic out_valid;
-  logic [BS_KW-1:0][7:0] out_data;
-  logic [COUNT_W-1:0] out_count;
-  logic out_last;
-  logic out_eoi;
-  jv_tuser_t out_tuser;
+  jv_group_t out;
   jv_tuser_t open_tuser;
   logic [15:0] slice_index;
   logic [SET_ID_W-1:0] slice_set;
 
   assign pass = link_i && state_q == LK_PASS && grp_valid_i;
-  assign ends = pass && grp_last_i;
+  assign ends = pass && grp_i.last;
   assign send_length = state_q == LK_LENGTH && room_i;
   assign send_crc = state_q == LK_CRC && room_i && !crc_busy;
   assign send_open = state_q == LK_OPEN && room_i && sym_valid_i;
@@ -90,33 +77,26 @@ module jv_pack_link
   assign slice_index = 16'(slice_q);
   assign slice_set = sym_dflt_i ? '0 : set_id_i;
 
-  always_comb begin
-    open_tuser = '0;
-    open_tuser.kind = PKT_LINK_SLICE;
-    open_tuser.frame_num = frame_num_i;
-    open_tuser.slice = slice_q;
-  end
+  assign open_tuser = packet_tuser(PKT_LINK_SLICE, frame_num_i, slice_q);
 
   // packet ends become the byte count and the crc, and a slice header follows unless the frame ends
   always_comb begin
     out_valid = pass || send_length || send_crc || send_open;
-    out_data  = grp_data_i;
-    out_count = grp_count_i;
-    out_last  = 1'b0;
-    out_eoi   = 1'b0;
-    out_tuser = grp_tuser_i;
+    out = grp_i;
+    out.last = 1'b0;
+    out.eoi = 1'b0;
     if (send_length) begin
-      out_data  = {32'b0, bytes_q[7:0], bytes_q[15:8], bytes_q[23:16], bytes_q[31:24]};
-      out_count = COUNT_W'(FIELD_BYTES);
-      out_tuser = tuser_q;
+      out.data  = {32'b0, bytes_q[7:0], bytes_q[15:8], bytes_q[23:16], bytes_q[31:24]};
+      out.count = GROUP_COUNT_W'(FIELD_BYTES);
+      out.tuser = tuser_q;
     end else if (send_crc) begin
-      out_data  = {32'b0, crc[7:0], crc[15:8], crc[23:16], crc[31:24]};
-      out_count = COUNT_W'(FIELD_BYTES);
-      out_last  = 1'b1;
-      out_eoi   = eoi_q;
-      out_tuser = tuser_q;
+      out.data  = {32'b0, crc[7:0], crc[15:8], crc[23:16], crc[31:24]};
+      out.count = GROUP_COUNT_W'(FIELD_BYTES);
+      out.last  = 1'b1;
+      out.eoi   = eoi_q;
+      out.tuser = tuser_q;
     end else if (send_open) begin
-      out_data = {
+      out.data = {
         slice_set,
         slice_index[7:0],
         slice_index[15:8],
@@ -126,8 +106,8 @@ module jv_pack_link
         LINK_SYNC1,
         LINK_SYNC0
       };
-      out_count = COUNT_W'(BS_KW);
-      out_tuser = open_tuser;
+      out.count = GROUP_COUNT_W'(BS_KW);
+      out.tuser = open_tuser;
     end
   end
 
@@ -154,17 +134,17 @@ module jv_pack_link
         fresh_q <= 1'b0;
       end
       if (pass) begin
-        tuser_q <= grp_tuser_i;
+        tuser_q <= grp_i.tuser;
         header_bad_q <= header_bad_q || grp_perr_i;
         if (in_slice_q) begin
-          bytes_q <= bytes_q + CNT_W'(grp_count_i);
+          bytes_q <= bytes_q + CNT_W'(grp_i.count);
         end
       end
       unique case (state_q)
         LK_PASS: begin
           if (ends) begin
             state_q <= in_slice_q ? LK_LENGTH : LK_CRC;
-            eoi_q   <= in_slice_q ? grp_eoi_i : header_bad_q || grp_perr_i;
+            eoi_q   <= in_slice_q ? grp_i.eoi : header_bad_q || grp_perr_i;
           end
         end
         LK_LENGTH: begin
@@ -201,19 +181,15 @@ module jv_pack_link
       .rst_ni (rst_ni),
       .valid_i(out_valid && !send_crc),
       .init_i (fresh_q),
-      .data_i (out_data),
-      .count_i(out_count),
+      .data_i (out.data),
+      .count_i(out.count),
       .busy_o (crc_busy),
       .crc_o  (crc)
   );
 
   // registered in the link mode, passed through unchanged in the JPEG mode
   logic valid_q;
-  logic [BS_KW-1:0][7:0] data_q;
-  logic [COUNT_W-1:0] count_q;
-  logic last_q;
-  logic eoi_out_q;
-  jv_tuser_t tuser_out_q;
+  jv_group_t group_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,20 +201,12 @@ module jv_pack_link
 
   always_ff @(posedge clk_i) begin
     if (out_valid) begin
-      data_q      <= out_data;
-      count_q     <= out_count;
-      last_q      <= out_last;
-      eoi_out_q   <= out_eoi;
-      tuser_out_q <= out_tuser;
+      group_q <= out;
     end
   end
 
   assign grp_valid_o = link_i ? valid_q : grp_valid_i;
-  assign grp_data_o = link_i ? data_q : grp_data_i;
-  assign grp_count_o = link_i ? count_q : grp_count_i;
-  assign grp_last_o = link_i ? last_q : grp_last_i;
-  assign grp_eoi_o = link_i ? eoi_out_q : grp_eoi_i;
-  assign grp_tuser_o = link_i ? tuser_out_q : grp_tuser_i;
+  assign grp_o = link_i ? group_q : grp_i;
 
   assign open_o = link_i && state_q == LK_PASS && in_slice_q;
   assign opened_o = link_i && send_open;
@@ -246,9 +214,9 @@ module jv_pack_link
 
   // checks
   `JV_ASSERT_NEVER(input_busy_a, link_i && grp_valid_i && state_q != LK_PASS)
-  `JV_ASSERT_NEVER(slice_index_a, pass && in_slice_q && grp_tuser_i.slice != slice_q)
-  `JV_ASSERT_NEVER(slice_kind_a, pass && in_slice_q && grp_tuser_i.kind != PKT_LINK_SLICE)
-  `JV_ASSERT_NEVER(header_kind_a, pass && !in_slice_q && grp_tuser_i.kind != PKT_LINK_HEADER)
+  `JV_ASSERT_NEVER(slice_index_a, pass && in_slice_q && grp_i.tuser.slice != slice_q)
+  `JV_ASSERT_NEVER(slice_kind_a, pass && in_slice_q && grp_i.tuser.kind != PKT_LINK_SLICE)
+  `JV_ASSERT_NEVER(header_kind_a, pass && !in_slice_q && grp_i.tuser.kind != PKT_LINK_HEADER)
   `JV_ASSERT_NEVER(begin_busy_a, frame_begin_i && link_i && !idle_o)
 
 endmodule

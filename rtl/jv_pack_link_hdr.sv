@@ -2,6 +2,7 @@
 
 module jv_pack_link_hdr
   import jv_pkg::*;
+  import jv_pack_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -44,12 +45,6 @@ module jv_pack_link_hdr
     LH_LENGTH
   } state_e;
 
-  typedef enum logic [1:0] {
-    SRC_CONST,
-    SRC_QT,
-    SRC_LENGTH
-  } source_e;
-
   localparam logic [7:0] LEAD_LAST = 8'd10;
   localparam logic [7:0] QT_LAST = 8'd127;
   localparam logic [7:0] SET_LAST = 8'd1;
@@ -69,7 +64,7 @@ module jv_pack_link_hdr
   logic table_end;
   logic [SYM_W-1:0] symbol_next;
   logic [7:0] const_byte;
-  source_e source;
+  jv_hdr_source_e source;
 
   assign issue = state_q != LH_IDLE && room_i;
 
@@ -113,19 +108,19 @@ module jv_pack_link_hdr
 
   always_comb begin
     const_byte = 8'h00;
-    source = SRC_CONST;
+    source = HDR_CONST;
     last_byte = 1'b0;
     unique case (state_q)
       LH_LEAD: begin
         const_byte = lead_byte(index_q, frame_num_i, 16'(width_i), 16'(height_i), 16'(rows_i));
       end
-      LH_QT:   source = SRC_QT;
+      LH_QT:   source = HDR_QT;
       LH_SET: begin
         const_byte = index_q[0] ? {7'b0, carry_q} : set_id_i;
         last_byte  = index_q[0] && !carry_q;
       end
       LH_LENGTH: begin
-        source = SRC_LENGTH;
+        source = HDR_TABLE;
         last_byte = table_q == TBL_SIDE && table_end;
       end
       default: ;
@@ -192,66 +187,40 @@ module jv_pack_link_hdr
   assign busy_o = state_q != LH_IDLE;
   assign done_o = issue && last_byte;
 
-  // read latency alignment, quantization entries after one cycle and code lengths after two
-  logic h1_valid_q;
-  source_e h1_source_q;
-  logic [7:0] h1_byte_q;
-  logic h1_last_q;
-  logic h2_valid_q;
-  logic h2_length_q;
-  logic [7:0] h2_byte_q;
-  logic h2_last_q;
-  logic out_valid_q;
-  logic [7:0] out_byte_q;
-  logic out_last_q;
-  logic out_perr_q;
+  // read latency alignment
+  logic length_taken;
+  logic perr_q;
 
+  jv_pack_hdr_align u_align (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (issue),
+      .source_i     (source),
+      .byte_i       (const_byte),
+      .last_i       (last_byte),
+      .qt_data_i    (qt_rd_data_i),
+      .table_data_i (8'(lk_len_i)),
+      .valid_o      (grp_valid_o),
+      .byte_o       (grp_byte_o),
+      .last_o       (grp_last_o),
+      .table_taken_o(length_taken)
+  );
+
+  // parity flag beside the byte of a failed read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      h1_valid_q  <= 1'b0;
-      h2_valid_q  <= 1'b0;
-      out_valid_q <= 1'b0;
-      out_perr_q  <= 1'b0;
+      perr_q <= 1'b0;
     end else begin
-      h1_valid_q  <= issue;
-      h2_valid_q  <= h1_valid_q;
-      out_valid_q <= h2_valid_q;
-      out_perr_q  <= h2_valid_q && h2_length_q && lk_perr_i;
+      perr_q <= length_taken && lk_perr_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      h1_source_q <= source;
-      h1_byte_q   <= const_byte;
-      h1_last_q   <= last_byte;
-    end
-    if (h1_valid_q) begin
-      h2_length_q <= h1_source_q == SRC_LENGTH;
-      h2_byte_q   <= h1_source_q == SRC_QT ? qt_rd_data_i : h1_byte_q;
-      h2_last_q   <= h1_last_q;
-    end
-    if (h2_valid_q) begin
-      out_byte_q <= h2_length_q ? 8'(lk_len_i) : h2_byte_q;
-      out_last_q <= h2_last_q;
-    end
-  end
-
-  assign grp_valid_o = out_valid_q;
-  assign grp_byte_o  = out_byte_q;
-  assign grp_last_o  = out_last_q;
-  assign grp_perr_o  = out_perr_q;
-
-  always_comb begin
-    grp_tuser_o = '0;
-    grp_tuser_o.kind = PKT_LINK_HEADER;
-    grp_tuser_o.frame_num = frame_num_i;
-  end
+  assign grp_perr_o  = perr_q;
+  assign grp_tuser_o = packet_tuser(PKT_LINK_HEADER, frame_num_i, '0);
 
   // checks
   `JV_ASSERT(start_idle_a, !start_i || state_q == LH_IDLE)
-  `JV_ASSERT(perr_valid_a, !out_perr_q || out_valid_q)
-  `JV_ASSERT(length_range_a,
-             !(h2_valid_q && h2_length_q && !lk_perr_i) || lk_len_i <= CLEN_W'(CODE_W))
+  `JV_ASSERT(perr_valid_a, !perr_q || grp_valid_o)
+  `JV_ASSERT(length_range_a, !(length_taken && !lk_perr_i) || lk_len_i <= CLEN_W'(CODE_W))
 
 endmodule

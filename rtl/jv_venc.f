@@ -55,6 +55,8 @@ jv_huff_rom.sv
 jv_huff_tbl.sv
 jv_huff.sv
 jv_pack_bits.sv
+jv_pack_pkg.sv
+jv_pack_hdr_align.sv
 jv_pack_hdr.sv
 jv_pack_link_hdr.sv
 jv_pack_crc.sv
