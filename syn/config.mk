@@ -1,11 +1,17 @@
 export PLATFORM = asap7
 
-# the whole block, one of its units, or one part of the three units that are too large to
-# lay out whole, all from the same file list
+# the whole block, one of its units, or one part of the units that are too large to lay out
+# whole, all from the same file list
 JV_UNITS = jv_regs jv_mbuf jv_md jv_xfm jv_intra jv_recw jv_sym jv_huff jv_pack
-# jv_regs_qt stays here for its synthesis figure, past 40,000 cells
+# jv_regs_qt, jv_xfm_inverse and jv_md_link stay here for their synthesis figures, past
+# 40,000 cells, and jv_intra_pred, jv_intra_neighbors and jv_md_feed for theirs, which are
+# not laid out alone
 JV_PARTS = jv_regs_div jv_regs_qt jv_regs_qt_q jv_regs_qt_qcol jv_regs_qt_rcp \
-  jv_xfm_row jv_xfm_col jv_xfm_quant \
+  jv_xfm_row jv_xfm_col jv_xfm_quant jv_xfm_inverse jv_xfm_dequant jv_xfm_idct_col \
+  jv_xfm_idct_row \
+  jv_intra_line jv_intra_sad jv_intra_pred jv_intra_neighbors \
+  jv_md_link jv_md_cand jv_md_decide jv_md_count jv_md_guard jv_md_bits jv_md_slice \
+  jv_md_feed \
   jv_huff_hist jv_huff_build jv_huff_tbl jv_huff_len jv_huff_dht jv_huff_rom
 
 # a part is named by its layout; where its module is instantiated with other parameters
@@ -24,6 +30,16 @@ JV_MODULE_jv_xfm_col = jv_xfm_row
 JV_PARAMS_jv_xfm_row = IN_W 9 OUT_W 20 SHIFT 9 META_W 11
 JV_PARAMS_jv_xfm_col = IN_W 20 OUT_W 20 SHIFT 20 META_W 11
 JV_PARAMS_jv_xfm_quant = META_W 11
+# jv_xfm_inverse: META_W is its own meta_t, also the row index and jv_xfm_tag_t, so it must
+# follow jv_xfm_tag_t too, and the widths and shifts are DEQ_W, INV_H_W, INV_W,
+# INV_FIRST_SHIFT and INV_SECOND_SHIFT of jv_pkg
+JV_PARAMS_jv_xfm_dequant = META_W 11
+# inverse column pass
+JV_MODULE_jv_xfm_idct_col = jv_xfm_idct
+JV_PARAMS_jv_xfm_idct_col = IN_W 13 OUT_W 20 SHIFT 13 META_W 11
+# inverse row pass
+JV_MODULE_jv_xfm_idct_row = jv_xfm_idct
+JV_PARAMS_jv_xfm_idct_row = IN_W 20 OUT_W 17 SHIFT 24 META_W 11
 
 # make pnr names the layout in JV_LAYOUT, and DESIGN_NAME alone still names a module
 ifdef JV_LAYOUT
