@@ -5,15 +5,7 @@ import os
 import cocotb
 import pyuvm
 
-from venc_env import (
-    ANNEX_K_CHROMA,
-    ANNEX_K_LUMA,
-    FrameSpec,
-    VencTest,
-    compare_coefficients,
-    regs,
-    scaled_table,
-)
+from venc_env import FrameSpec, VencTest, annex_k_banks, compare_coefficients, regs
 from jv_model import decoder, libjpeg
 from jv_model.records import drop_tlast, overlong, record_at, short
 
@@ -47,11 +39,9 @@ class RecordErrors(ErrorTest):
     watchdog_cycles = 700_000
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [scaled_table(ANNEX_K_LUMA, 80), scaled_table(ANNEX_K_CHROMA, 80)]]
-        await self.program_qt(banks)
+        banks = annex_k_banks(80)
+        await self.start_jpeg(banks)
         self.rec.set_gaps("random")
-        self.bs.set_backpressure("random")
 
         for chroma in (1, 0, 2, 3):
             spec = FrameSpec(64, 48, chroma, rows_per_slice=2, content="random", rng=self.np_rng,
@@ -91,10 +81,8 @@ class CutShort(ErrorTest):
     watchdog_cycles = 700_000
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [ANNEX_K_LUMA, ANNEX_K_CHROMA]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks()
+        await self.start_jpeg(banks)
         specs = []
         # mid-row in the second slice, mid-slice at a row boundary, mid-row in the first slice, one record only
         for chroma, width, height, rows, keep in ((2, 48, 32, 2, 7), (3, 24, 32, 2, 9), (1, 64, 48, 3, 2),
@@ -145,10 +133,8 @@ class ParityError(ErrorTest):
     watchdog_cycles = 700_000
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [ANNEX_K_LUMA, ANNEX_K_CHROMA]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks()
+        await self.start_jpeg(banks)
 
         # two adaptive frames: the second runs on a built set and leaves another pending
         for number in range(2):

@@ -5,7 +5,7 @@ import copy
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from venc_env import ANNEX_K_CHROMA, ANNEX_K_LUMA, FrameSpec, regs, scaled_table
+from venc_env import ANNEX_K_CHROMA, ANNEX_K_LUMA, FrameSpec, annex_k_banks, regs, scaled_table
 from test_venc_budget import BudgetTest, admission_limit
 from test_venc_errors import ErrorTest
 from jv_model import huffman
@@ -141,10 +141,8 @@ class ParityMidFrame(ReviewTest):
         return symbol, first[symbol]
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [scaled_table(ANNEX_K_LUMA, 75), scaled_table(ANNEX_K_CHROMA, 75)]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks(75)
+        await self.start_jpeg(banks)
         self.rec.set_gaps("random")
 
         def frame(adapt, qbank=0):
@@ -215,10 +213,8 @@ class ParityAdaptOff(ReviewTest):
     watchdog_cycles = 600_000
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [scaled_table(ANNEX_K_LUMA, 60), scaled_table(ANNEX_K_CHROMA, 60)]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks(60)
+        await self.start_jpeg(banks)
 
         for number in range(2):
             spec = FrameSpec(32, 32, 3, rows_per_slice=2, adapt=1, content="random", rng=self.np_rng,
@@ -273,10 +269,8 @@ class BudgetManyRows(BudgetTest):
     ]
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [scaled_table(ANNEX_K_LUMA, 90), scaled_table(ANNEX_K_CHROMA, 90)]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks(90)
+        await self.start_jpeg(banks)
         fallbacks = coded = 0
         rejected_formats = set()
         for chroma, width, height, rows, content, qbank in self.CASES:
@@ -320,10 +314,8 @@ class BudgetShortLastSlice(BudgetTest):
     ]
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [ANNEX_K_LUMA, ANNEX_K_CHROMA]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks()
+        await self.start_jpeg(banks)
         tight_last = 0
         for chroma, width, height, rows, content in self.CASES:
             spec = FrameSpec(width, height, chroma, rows_per_slice=rows, content=content, rng=self.np_rng,
@@ -352,10 +344,8 @@ class RejectedFrameKeepsState(ReviewTest):
     watchdog_cycles = 600_000
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [scaled_table(ANNEX_K_LUMA, 80), scaled_table(ANNEX_K_CHROMA, 80)]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks(80)
+        await self.start_jpeg(banks)
 
         def frame(adapt, content="random", budget=0xFFFFFFFF, chroma=1, width=32, height=16):
             return FrameSpec(width, height, chroma, rows_per_slice=1, budget=budget, adapt=adapt, content=content,
@@ -457,10 +447,8 @@ class CutShortThenSofAhead(ReviewTest):
     watchdog_cycles = 700_000
 
     async def body(self):
-        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
-        banks = [[ANNEX_K_LUMA, ANNEX_K_CHROMA], [ANNEX_K_LUMA, ANNEX_K_CHROMA]]
-        await self.program_qt(banks)
-        self.bs.set_backpressure("random")
+        banks = annex_k_banks()
+        await self.start_jpeg(banks)
         cut = FrameSpec(48, 32, 1, rows_per_slice=1, content="random", rng=self.np_rng, qtables=banks[0])
         cut.records = cut.records[:4]
         ahead = FrameSpec(32, 32, 3, rows_per_slice=2, content="random", rng=self.np_rng, qtables=banks[0])

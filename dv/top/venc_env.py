@@ -59,6 +59,14 @@ def scaled_table(base, quality):
     return [min(255, max(1, (entry * scale + 50) // 100)) for entry in base]
 
 
+def annex_k_banks(quality=None):
+    """QT bank 0 at the Annex K tables, bank 1 at the same tables or scaled to quality."""
+    second = [ANNEX_K_LUMA, ANNEX_K_CHROMA]
+    if quality is not None:
+        second = [scaled_table(ANNEX_K_LUMA, quality), scaled_table(ANNEX_K_CHROMA, quality)]
+    return [[ANNEX_K_LUMA, ANNEX_K_CHROMA], second]
+
+
 def test_seed(name):
     return int(os.environ.get("JV_SEED", "1")) * 1_000_003 + zlib.crc32(name.encode())
 
@@ -207,6 +215,12 @@ class VencTest(uvm_test):
                     if self.qt[bank][table][k] != value:
                         await self.apb.write(regs.qt_addr(bank, table, k), value)
                         self.qt[bank][table][k] = value
+
+    async def start_jpeg(self, banks):
+        """Every event as an interrupt, both QT banks written, random output backpressure."""
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        await self.program_qt(banks)
+        self.bs.set_backpressure("random")
 
     async def program_frame(self, spec):
         ctrl = getattr(spec, "mode", 0) | (spec.chroma << 1) | (spec.adapt << 3) | (spec.qbank << 4)

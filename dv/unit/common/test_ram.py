@@ -1,27 +1,16 @@
-import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from jv_tb import start_watchdog
-
-DEPTH = int(os.environ["RAM_DEPTH"])
-BACKDOOR = os.environ.get("RAM_BACKDOOR", "1") == "1"
-
-
-async def start(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
-    dut.en_i.value = 0
-    dut.we_i.value = 0
-    await RisingEdge(dut.clk_i)
+from ram_bench import BACKDOOR, DEPTH, backdoor_reads, start
 
 
 @cocotb.test()
 async def ram_1p_random(dut):
     """Random reads and writes against a dict, rdata_o held between reads."""
-    await start(dut)
+    await start(dut, dut.en_i, dut.we_i)
     width = len(dut.wdata_i)
     start_watchdog(dut.clk_i, 20000)
     model = {}
@@ -53,21 +42,8 @@ async def ram_1p_random(dut):
 @cocotb.test(skip=not BACKDOOR)
 async def ram_1p_backdoor(dut):
     """Words written through mem_q read back through the port, and the reverse."""
-    await start(dut)
-    width = len(dut.wdata_i)
-    values = {address: random.getrandbits(width) for address in range(DEPTH)}
-    for address, value in values.items():
-        dut.mem_q[address].value = value
-    await RisingEdge(dut.clk_i)
-    for address in random.sample(range(DEPTH), min(DEPTH, 64)):
-        dut.en_i.value = 1
-        dut.we_i.value = 0
-        dut.addr_i.value = address
-        await RisingEdge(dut.clk_i)
-        dut.en_i.value = 0
-        await ReadOnly()
-        assert int(dut.rdata_o.value) == values[address]
-        await RisingEdge(dut.clk_i)
+    await start(dut, dut.en_i, dut.we_i)
+    values = await backdoor_reads(dut, len(dut.wdata_i), dut.en_i, dut.addr_i, dut.rdata_o)
     dut.en_i.value = 1
     dut.we_i.value = 1
     dut.addr_i.value = DEPTH - 1

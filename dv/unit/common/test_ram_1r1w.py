@@ -1,27 +1,16 @@
-import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from jv_tb import start_watchdog
-
-DEPTH = int(os.environ["RAM_DEPTH"])
-BACKDOOR = os.environ.get("RAM_BACKDOOR", "1") == "1"
-
-
-async def start(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
-    dut.wr_en_i.value = 0
-    dut.rd_en_i.value = 0
-    await RisingEdge(dut.clk_i)
+from ram_bench import BACKDOOR, DEPTH, backdoor_reads, start
 
 
 @cocotb.test()
 async def ram_1r1w_random(dut):
     """Simultaneous random reads and writes against a dict, old data on a collision."""
-    await start(dut)
+    await start(dut, dut.wr_en_i, dut.rd_en_i)
     width = len(dut.wr_data_i)
     start_watchdog(dut.clk_i, 20000)
     model = {}
@@ -54,17 +43,5 @@ async def ram_1r1w_random(dut):
 @cocotb.test(skip=not BACKDOOR)
 async def ram_1r1w_backdoor(dut):
     """Words written through mem_q read back through the read port."""
-    await start(dut)
-    width = len(dut.wr_data_i)
-    values = {address: random.getrandbits(width) for address in range(DEPTH)}
-    for address, value in values.items():
-        dut.mem_q[address].value = value
-    await RisingEdge(dut.clk_i)
-    for address in random.sample(range(DEPTH), min(DEPTH, 64)):
-        dut.rd_en_i.value = 1
-        dut.rd_addr_i.value = address
-        await RisingEdge(dut.clk_i)
-        dut.rd_en_i.value = 0
-        await ReadOnly()
-        assert int(dut.rd_data_o.value) == values[address]
-        await RisingEdge(dut.clk_i)
+    await start(dut, dut.wr_en_i, dut.rd_en_i)
+    await backdoor_reads(dut, len(dut.wr_data_i), dut.rd_en_i, dut.rd_addr_i, dut.rd_data_o)

@@ -10,28 +10,20 @@ of a link slice come from the encoder model's slice packer.
 import heapq
 import sys
 import zlib
-from dataclasses import dataclass
 from pathlib import Path
+
+from symbol_ref import (CF_420, CF_422, CF_444, CF_GRAY, SK_ABORT, SK_CODE, SK_RAW, SK_ROW_END, ZIGZAG, Sym,
+                        block_symbols)
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from jv_model.link import LinkPacker  # noqa: E402
 
-# symbol kinds and tables as in the unit interface manual
-SK_CODE = 0
-SK_ROW_END = 1
-SK_ABORT = 2
-SK_RAW = 3
-
+# tables as in the unit interface manual
 TABLE_DC_LUMA = 0
 TABLE_AC_LUMA = 1
 TABLE_DC_CHROMA = 2
 TABLE_AC_CHROMA = 3
-
-CF_GRAY = 0
-CF_420 = 1
-CF_422 = 2
-CF_444 = 3
 
 PKT_HEADER = 0
 PKT_SLICE = 1
@@ -40,13 +32,6 @@ DC_ALPHABET = tuple(range(12))
 AC_ALPHABET = tuple([0x00, 0xF0] + [(run << 4) | size for run in range(16) for size in range(1, 11)])
 ALPHABETS = (DC_ALPHABET, AC_ALPHABET, DC_ALPHABET, AC_ALPHABET)
 
-ZIGZAG = (
-    0, 1, 8, 16, 9, 2, 3, 10, 17, 24, 32, 25, 18, 11, 4, 5,
-    12, 19, 26, 33, 40, 48, 41, 34, 27, 20, 13, 6, 7, 14, 21, 28,
-    35, 42, 49, 56, 57, 50, 43, 36, 29, 22, 15, 23, 30, 37, 44, 51,
-    58, 59, 52, 45, 38, 31, 39, 46, 53, 60, 61, 54, 47, 55, 62, 63,
-)
-
 # MCU width, height and blocks (luma blocks first) per chroma format
 MCU_SHAPE = {
     CF_GRAY: (8, 8, ("Y",)),
@@ -54,25 +39,6 @@ MCU_SHAPE = {
     CF_422: (16, 8, ("Y", "Y", "Cb", "Cr")),
     CF_444: (8, 8, ("Y", "Cb", "Cr")),
 }
-
-
-@dataclass
-class Sym:
-    kind: int
-    table: int = 0
-    symbol: int = 0
-    extra: int = 0
-    extra_len: int = 0
-    mcu_last: bool = False
-    slice_last: bool = False
-    frame_last: bool = False
-    # MB row and table set of the slice beside the symbol, and a look-up that fails parity
-    row: int = 0
-    dflt: bool = False
-    perr: bool = False
-
-    def terminates(self):
-        return self.kind == SK_ABORT or (self.kind == SK_ROW_END and self.frame_last)
 
 
 def tuser(kind, frame, slice_index):
@@ -295,38 +261,6 @@ def beats(data):
 
 # JPEG-valid symbols from quantized coefficients
 
-def category(value):
-    return abs(value).bit_length()
-
-
-def extra_bits(value, size):
-    return value if value >= 0 else value + (1 << size) - 1
-
-
-def block_symbols(block, predictor, dc_table, ac_table):
-    """Symbols of one 8x8 block (natural order), DC difference against the predictor."""
-    syms = []
-    diff = block[0] - predictor
-    size = category(diff)
-    syms.append(Sym(SK_CODE, dc_table, size, extra_bits(diff, size), size))
-    run = 0
-    last = max((i for i in range(1, 64) if block[ZIGZAG[i]] != 0), default=0)
-    for i in range(1, last + 1):
-        value = block[ZIGZAG[i]]
-        if value == 0:
-            run += 1
-            continue
-        while run >= 16:
-            syms.append(Sym(SK_CODE, ac_table, 0xF0))
-            run -= 16
-        size = category(value)
-        syms.append(Sym(SK_CODE, ac_table, (run << 4) | size, extra_bits(value, size), size))
-        run = 0
-    if last != 63:
-        syms.append(Sym(SK_CODE, ac_table, 0x00))
-    return syms
-
-
 def random_block(rng, density, ac_range=1023):
     block = [0] * 64
     dc_range = 1023 if rng.random() < 0.1 else 200
@@ -356,7 +290,7 @@ def jpeg_frame(rng, chroma, width, height, rows_per_slice, density=0.2):
             for position, component in enumerate(layout):
                 block = random_block(rng, density)
                 dc_table, ac_table = (0, 1) if component == "Y" else (2, 3)
-                syms = block_symbols(block, predictors[component], dc_table, ac_table)
+                syms = block_symbols(block, block[0] - predictors[component], dc_table, ac_table)
                 predictors[component] = block[0]
                 if component == "Y":
                     block_row = row * (mcu_h // 8) + luma_index // luma_w
