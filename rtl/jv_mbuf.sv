@@ -400,9 +400,12 @@ module jv_mbuf
       frame_start_q <= start_frame;
       abort_q <= abort_d;
 
+      // clear the early end at the next frame's start, ahead of its mode, so that it never
+      // stands in a JPEG frame
       if (start_frame) begin
         frame_state_q <= FRAME_WAIT;
         frame_open_q  <= 1'b1;
+        early_valid_q <= 1'b0;
       end
 
       if (frame_state_q == FRAME_WAIT && verdict_valid_i) begin
@@ -411,7 +414,6 @@ module jv_mbuf
           frame_open_q  <= 1'b0;
         end else begin
           frame_state_q <= FRAME_RUN;
-          early_valid_q <= 1'b0;
           pos_x_q <= '0;
           pos_y_q <= '0;
           slice_row_q <= '0;
