@@ -1,6 +1,7 @@
 """Link-mode frames through jv_venc against the model, its decoder and the frame store."""
 
 import copy
+import dataclasses
 
 import cocotb
 import numpy as np
@@ -10,21 +11,28 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from venc_agents import cycles_now
 from venc_env import FrameSpec, regs
 from venc_link import (
+    CHROMA_TILE,
     CYCLES_PER_MB_TARGET,
+    LUMA_TILE,
+    RESP_SLVERR,
     STATUS_INTRA_REQ,
     STATUS_REF_BUF,
     LinkScene,
     LinkSpec,
     LinkTest,
+    RefLayout,
     layout_for,
     link_admission_limit,
     link_banks,
     link_fallback_bound,
+    mb_grid,
     moved_source,
     noise_planes,
     texture,
 )
-from jv_model import huffman, records
+from test_venc_link_err import LinkErrorTest, RecordErrorTest
+from jv_model import huffman, link, records
+from jv_model.encoder import extra_bits
 
 LATENCY_LIMIT = 1200
 
@@ -647,3 +655,274 @@ class FrameDoneTiming(LinkTest):
             if irq and not previous:
                 self.raises.append(cycles_now())
             previous = irq
+
+
+def far_layout(columns, rows, rng):
+    """Both buffers with address bit 39 set, the stride with bit 28 set and the chroma offset with bit 31 set."""
+    stride = (1 << 28) + LUMA_TILE * (columns + rng.randrange(0, 4))
+    chroma = max(rows * stride, 1 << 31) + CHROMA_TILE * rng.randrange(1, 8)
+    bases = ((0xF8 << 32) + (rng.randrange(0, 1 << 12) << 12), (0x80 << 32) + (rng.randrange(0, 1 << 12) << 12))
+    layout = RefLayout(tuple(base >> 8 for base in bases), stride, chroma)
+    assert layout.fits(columns, rows) and chroma < 1 << 32
+    return layout
+
+
+def header_only(record):
+    return records.short(record, len(record.beats) - 1)
+
+
+def tied_types(decision):
+    """Allowed candidate types whose cost equals that of the chosen type."""
+    cost = decision.costs[decision.mb_type]
+    return sorted(kind for kind in decision.allowed if decision.costs[kind] == cost)
+
+
+@pyuvm.test()
+class HeaderOnlyRecords(RecordErrorTest):
+    """Records cut on their header beat at the last MB of a slice and of the frame, as the start-of-frame record,
+    inside a slice that has already ended, and after the frame's last position."""
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self):
+        await self.prepare("random", 100)
+        # 3 columns, 4 rows: with one row per slice, slices 0-2, 3-5, 6-8, 9-11
+        await self.damaged("header only at the last MB of slice 0 and of the frame, then after the frame",
+                           lambda good: good[:2] + [header_only(good[2])] + good[3:11] +
+                           [header_only(good[11]), header_only(good[4])],
+                           expected=[("ended", 2), ("whole", 3), ("whole", 3), ("ended", 2)])
+        self.backpressure("bursty", seed=101)
+        await self.damaged("header only at the start of the frame and at the last MB of slice 1, two rows per slice",
+                           lambda good: [header_only(good[0])] + good[1:11] + [header_only(good[11])],
+                           rows_per_slice=2, expected=[("empty", 0), ("ended", 5)])
+        self.backpressure("stall", seed=102)
+        await self.damaged("header only through the whole of slice 1 and at the last MB of slice 2",
+                           lambda good: good[:3] + [header_only(good[3]), header_only(good[4]), header_only(good[5])] +
+                           good[6:8] + [header_only(good[8])] + good[9:],
+                           expected=[("whole", 3), ("empty", 0), ("ended", 2), ("whole", 3)])
+
+
+@pyuvm.test()
+class VectorExtremes(LinkTest):
+    """Vector differences of plus and minus 510 in categories 7 to 9, vectors at and one past VRANGE, vectors of
+    16 bits, and candidates of equal cost, with both reference buffers at the top of the address space."""
+
+    watchdog_cycles = 2_000_000
+
+    LONG = [
+        [(255, 5), (-255, 100), (100, -200), (-20, 60)],
+        [(-200, 255), (70, -255), (-150, 128), (0, -64)],
+        [(-255, 10), (255, -10), (-32768, 32767), (256, -256)],
+    ]
+    BOUNDARY = [
+        [(200, 0), (-201, 3), (0, 130), (5, -131)],
+        [(-200, -130), (201, 131), (-200, 130), (0, -130)],
+        [(199, 129), (200, 131), (-201, -130), (200, -130)],
+    ]
+
+    def moved_spec(self, spec, field, vrange, lambda_):
+        columns, rows = spec.grid()
+        vectors = {(x, y): field[y][x] for y in range(rows) for x in range(columns)}
+        source = moved_source(self.reference_for(spec), vectors, self.np_rng, noise=0)
+        moved = LinkSpec(spec.width, spec.height, source, vrange=vrange, lambda_=lambda_, vectors=vectors,
+                         layout=spec.layout)
+        self.build_records(moved)
+        return moved
+
+    async def body(self):
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        await self.program_qt(link_banks(70, 70))
+        self.backpressure("random", seed=140)
+        width, height = 64, 48
+        columns, rows = mb_grid(width, height)
+        layout = far_layout(columns, rows, self.rng)
+        scene = LinkScene(width, height, self.np_rng, pan=(0, 0), fresh=0, roles=("pan",))
+        spec = LinkSpec(width, height, scene.frame(0), vrange=(255, 255), lambda_=64, layout=layout)
+        self.build_records(spec)
+        await self.link_frame(spec, "intra frame")
+        await self.check_events()
+
+        spec = self.moved_spec(spec, self.LONG, (255, 255), 64)
+        outcome = await self.link_frame(spec, "long vectors")
+        categories = set()
+        differences = set()
+        for decision in outcome.result.decisions:
+            if decision.mb_type == link.MB_INTER:
+                categories.update(extra_bits(int(value))[0] for value in decision.mvd)
+                differences.update(int(value) for value in decision.mvd)
+            if max(abs(value) for value in decision.mv) > 255:
+                assert link.MB_INTER not in decision.costs, f"MB ({decision.x}, {decision.y}) vector {decision.mv}"
+        assert {7, 8, 9} <= categories, f"vector difference categories {sorted(categories)}"
+        assert {510, -510} <= differences, "no vector difference of plus and minus 510"
+        await self.check_events()
+
+        # at the range the vector is allowed, one past it not, where a wider range would choose inter
+        self.backpressure("bursty", seed=141)
+        spec = self.moved_spec(spec, self.BOUNDARY, (200, 130), 64)
+        wide = dataclasses.replace(spec, vrange=(255, 255))
+        free = copy.deepcopy(self.encoder).encode_frame(wide.desc(), copy.deepcopy(self.qt), wide.records)
+        outcome = await self.link_frame(spec, "vectors at and past VRANGE (200, 130)")
+        chosen = caught = 0
+        for decision, unlimited in zip(outcome.result.decisions, free.decisions):
+            inside = abs(decision.mv[0]) <= 200 and abs(decision.mv[1]) <= 130
+            assert (link.MB_INTER in decision.costs) == inside, \
+                f"MB ({decision.x}, {decision.y}) vector {decision.mv}: inter candidate {not inside}"
+            chosen += int(inside and decision.mb_type == link.MB_INTER)
+            caught += int(not inside and unlimited.mb_type == link.MB_INTER)
+        assert chosen >= 4 and caught >= 2, f"{chosen} inter MBs at the range, {caught} past it would be inter"
+        await self.check_events()
+
+        # a still frame at LAMBDA 0: skip and inter both reconstruct the source exactly
+        self.backpressure("random", seed=142)
+        spec = self.moved_spec(spec, [[(0, 0)] * columns] * rows, (255, 255), 0)
+        outcome = await self.link_frame(spec, "still frame at LAMBDA 0")
+        for decision in outcome.result.decisions:
+            ties = tied_types(decision)
+            assert ties[:2] == [link.MB_SKIP, link.MB_INTER] and decision.mb_type == link.MB_SKIP, \
+                f"MB ({decision.x}, {decision.y}) {decision.type_name} with costs {decision.costs}"
+        await self.check_events()
+
+        # a smaller frame is intra, where flat MBs at 128 cost 0 as intra and as fallback
+        width, height = 48, 32
+        planes = LinkScene(width, height, self.np_rng).frame(0)
+        for name, size in (("Y", 16), ("Cb", 8), ("Cr", 8)):
+            planes[name][:size, :] = 128
+            planes[name][size:, :size] = 128
+        spec = LinkSpec(width, height, planes, lambda_=0, layout=far_layout(3, 2, self.rng))
+        self.build_records(spec)
+        outcome = await self.link_frame(spec, "intra frame with flat MBs at LAMBDA 0")
+        assert outcome.result.intra_frame
+        for decision in outcome.result.decisions[:4]:
+            assert tied_types(decision) == [link.MB_INTRA, link.MB_FALLBACK] and decision.modes == (0, 0, 0, 0), \
+                f"MB ({decision.x}, {decision.y}) {decision.type_name} modes {decision.modes} costs {decision.costs}"
+        await self.check_events()
+
+
+@pyuvm.test()
+class SetsFromJpegFrames(LinkTest):
+    """Sets installed by JPEG frames between link frames.
+
+    The next link header carries the code lengths of such a set with the next identifier, and the frame-start
+    check of a link frame on an adapted set takes the larger F of that set and the default set.
+    """
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self):
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        banks = link_banks(70, 70)
+        await self.program_qt(banks)
+        self.backpressure("bursty", seed=130)
+        width, height = 48, 32
+        layout = layout_for(3, 2, self.rng)
+        scene = LinkScene(width, height, self.np_rng, pan=(1, 0), fresh=1)
+        numbers = iter(range(16))
+
+        async def link_frame(adapt, label, budget=0xFFFFFFFF):
+            spec = LinkSpec(width, height, scene.frame(next(numbers)), adapt=adapt, budget=budget, layout=layout)
+            self.build_records(spec)
+            outcome = await self.link_frame(spec, label)
+            result = outcome.result
+            if not result.rejected:
+                header = self.bs.packets[outcome.first].data
+                assert (header[139], header[140]) == (result.set_id, int(result.lengths_carried)), \
+                    f"{label}: header set {header[139]} carrying {header[140]}, model set {result.set_id} " \
+                    f"carrying {int(result.lengths_carried)}"
+            await self.check_events()
+            return result
+
+        async def jpeg_frame(adapt, label):
+            spec = FrameSpec(width, height, 1, rows_per_slice=1, adapt=adapt, content="random", rng=self.np_rng,
+                             qtables=banks[0])
+            await self.run_frame(spec, label=label)
+            await self.check_events()
+
+        result = await link_frame(0, "first link frame")
+        assert (result.set_id, result.lengths_carried) == (0, True)
+        await jpeg_frame(1, "JPEG frame that is counted")
+        await jpeg_frame(1, "JPEG frame that installs set 1")
+        result = await link_frame(0, "link frame on set 1")
+        assert (result.set_id, result.lengths_carried) == (1, True)
+
+        current = link_fallback_bound(self.encoder.current)
+        default = link_fallback_bound(huffman.DEFAULT_SET)
+        assert current != default, f"F {current} of set 1 equals that of the default set"
+        limit = link_admission_limit(width, height, 1, max(current, default))
+        result = await link_frame(0, f"budget {limit - 1}, one below the limit", budget=limit - 1)
+        assert result.rejected, "the model accepts a budget below the limit"
+        result = await link_frame(0, f"budget {limit} at the limit", budget=limit)
+        assert (result.rejected, result.set_id, result.lengths_carried) == (False, 1, False)
+
+        result = await link_frame(1, "link frame that installs set 2")
+        assert (result.set_id, result.lengths_carried) == (2, True)
+        await jpeg_frame(1, "JPEG frame that installs set 3")
+        await jpeg_frame(0, "JPEG frame without adaptation")
+        result = await link_frame(0, "link frame on set 3")
+        assert (result.set_id, result.lengths_carried) == (3, True)
+
+
+@pyuvm.test()
+class RejectionsKeepState(LinkErrorTest):
+    """Invalid rows survive link frames rejected for every reason and a JPEG frame.
+
+    The next accepted frame is a predicted frame that keeps off the rows, and a WIDTH change inside the same
+    MB columns makes an intra frame. The reference buffers lie at the top of the address space.
+    """
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=110)
+        width, height = 48, 64
+        layout = far_layout(3, 4, self.rng)
+        scene = LinkScene(width, height, self.np_rng, pan=(1, 0), fresh=0)
+        spec = LinkSpec(width, height, scene.frame(0), layout=layout)
+        self.build_records(spec)
+        await self.link_frame(spec, "intra frame")
+        await self.check_events()
+
+        # an error response in row 1, and a short record that ends the slice of row 3
+        self.backpressure("bursty", seed=111)
+        spec = self.still_spec(width, height, layout=layout, write_errors={(1, 1, "luma"): RESP_SLVERR})
+        spec.records = spec.records[:10] + [records.short(spec.records[10], 30)] + spec.records[11:]
+        outcome = await self.link_frame(spec, "frame that marks rows 1 and 3")
+        assert outcome.lost_rows == [1] and outcome.result.marked_rows == [3], \
+            f"rows {outcome.lost_rows} lost and {outcome.result.marked_rows} marked"
+        await self.check_events(extra={"AXI_ERR": 1})
+
+        self.backpressure("random", seed=112)
+        limit = link_admission_limit(width, height, 1, link_fallback_bound(huffman.DEFAULT_SET))
+        low_entry = copy.deepcopy(self.banks)
+        low_entry[0][1][40] = 1
+        source = self.still_spec(width, height, layout=layout)
+        cases = [
+            ("WIDTH 0", dict(width=0), None),
+            ("HEIGHT 0", dict(height=0), None),
+            ("WIDTH 4097", dict(width=4097), None),
+            ("HEIGHT 2177", dict(height=2177), None),
+            ("SLICE.ROWS 0", dict(rows_per_slice=0), None),
+            ("4:2:2", dict(chroma=2), None),
+            ("budget one below the limit", dict(budget=limit - 1), None),
+            ("an entry of 1 in table 1", {}, low_entry),
+        ]
+        for label, fields, banks in cases:
+            if banks is not None:
+                await self.program_qt(banks)
+            spec = dataclasses.replace(source, **fields)
+            outcome = await self.link_frame(spec, f"rejected for {label}")
+            assert outcome.result.rejected, f"{label}: the model accepts the frame"
+            await self.check_events()
+            if banks is not None:
+                await self.program_qt(self.banks)
+
+        jpeg = FrameSpec(40, 24, 1, rows_per_slice=1, content="random", rng=self.np_rng, qtables=self.banks[0])
+        await self.run_frame(jpeg, label="JPEG frame after the rejections")
+        await self.check_events()
+
+        await self.respects(width, height, [1, 3], "first accepted frame after the rejections", layout=layout)
+        await self.check_events()
+
+        spec = self.still_spec(40, height, layout=layout)
+        outcome = await self.link_frame(spec, "WIDTH 40 after 48, both 3 MB columns")
+        assert outcome.result.intra_frame, "the model codes a predicted frame after a change of WIDTH"
+        await self.check_events()
