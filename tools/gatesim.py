@@ -22,7 +22,7 @@ CELL_GLOB = "asap7sc7p5t_*.v"
 # older releases leave the delayed nets of the cells' timing checks undriven, so every flop stays at X
 ICARUS_MAJOR = 13
 MODULE = "test_venc_gate"
-TESTS = 2
+TESTS = 3
 
 
 def fail(text):

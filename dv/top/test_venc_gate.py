@@ -1,4 +1,4 @@
-"""Gate-level runs of the synthesized jv_venc netlist in Icarus: reset from unknown state, and one frame."""
+"""Gate-level runs of the jv_venc netlist in Icarus: reset from unknown state, a JPEG frame and a link pair."""
 
 import cocotb
 import pyuvm
@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from pyuvm import uvm_test
 
 from venc_agents import CLOCK_NS, cycles_now
-from venc_env import FrameSpec, VencTest, compare_coefficients, regs
+from venc_env import ANNEX_K_CHROMA, ANNEX_K_LUMA, FrameSpec, VencTest, compare_coefficients, regs
+from venc_link import LinkScene, LinkSpec, LinkTest, layout_for, link_table, moved_source, texture
 from jv_model import decoder, libjpeg
 
 # handshake and framing outputs from the port tables of the interface manual
@@ -164,3 +165,57 @@ class GateGrayFrame(VencTest):
             f"{self.scoreboard.matched} packets matched, model {len(result.packets)}"
         failures = monitor.stop()
         assert not failures, "unknown outputs during the frame: " + "; ".join(failures)
+
+
+@pyuvm.test()
+class GateLinkPair(LinkTest):
+    """An intra link frame of 2 x 2 MBs and a predicted frame with skip and inter MBs, against the model.
+
+    Both frames are compared byte for byte with the model, and every reference burst and the stored
+    reconstruction with the model and its decoder. Bank 1 stays at its reset value to save APB writes.
+    """
+
+    watchdog_cycles = 60_000
+
+    async def body(self):
+        monitor = KnownOutputs(self.dut)
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        ones = [[1] * 64, [1] * 64]
+        await self.program_qt([[link_table(ANNEX_K_LUMA, 75), link_table(ANNEX_K_CHROMA, 75)], ones])
+        self.no_backpressure()
+        width, height = 32, 32
+        columns, rows = 2, 2
+        layout = layout_for(columns, rows, self.rng)
+
+        # intra frame, one slice per MB row
+        scene = LinkScene(width, height, self.np_rng, pan=(0, 0), fresh=0, roles=("pan",))
+        spec = LinkSpec(width, height, scene.frame(0), rows_per_slice=1, lambda_=128, layout=layout)
+        self.build_records(spec)
+        start = cycles_now()
+        outcome = await self.link_frame(spec, "intra frame")
+        intra_cycles = cycles_now() - start
+        kinds = [decision.kind for decision in self.decisions(outcome)]
+        assert "skip" not in kinds and "inter" not in kinds, f"intra frame decisions {kinds}"
+        await self.check_events()
+
+        # predicted frame from the model's reconstruction: a still MB, two moved ones and fresh texture
+        reference = outcome.result.reconstruction
+        vectors = {(0, 0): (0, 0), (1, 0): (-3, 2), (0, 1): (5, -1), (1, 1): (0, 0)}
+        source = moved_source(reference, vectors, self.np_rng, noise=0)
+        for name, size in (("Y", 16), ("Cb", 8), ("Cr", 8)):
+            source[name][size:, size:] = texture((size, size), self.np_rng)
+        spec = LinkSpec(width, height, source, rows_per_slice=1, lambda_=128, layout=layout, vectors=vectors)
+        self.build_records(spec, reference=reference)
+        planned = [decision.type_name for decision in self.dry_link(spec, spec.budget).decisions]
+        assert "skip" in planned and "inter" in planned, f"the model decides {planned} for the predicted frame"
+        start = cycles_now()
+        outcome = await self.link_frame(spec, "predicted frame")
+        predicted_cycles = cycles_now() - start
+        kinds = [decision.kind for decision in self.decisions(outcome)]
+        assert "skip" in kinds and "inter" in kinds, f"predicted frame decisions {kinds}"
+        await self.check_events()
+
+        self.logger.info(f"intra frame {intra_cycles} cycles, predicted frame {predicted_cycles} cycles "
+                         f"({', '.join(kinds)}), {len(self.store.bursts)} reference bursts")
+        failures = monitor.stop()
+        assert not failures, "unknown outputs during the link frames: " + "; ".join(failures)
