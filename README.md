@@ -83,25 +83,21 @@ make lint elab test mutants
 | fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
 | mutants | all killed or proved equivalent, at most two waived | 29 of 30 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof | mutants |
 | line and branch coverage, top_regs, top_frames, top_review, top_cover, top_link and top_link_err | 90% each | 99.95% of lines and 99.30% of branches after exclusions, 98.68% and 98.82% before (commit c78c051) | coverage |
-| gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met, both tests pass | gatesim |
+| gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met at 2af8987: outputs known from reset, a grayscale frame and a link pair (an intra and a predicted frame of 2 x 2 MBs with skip, inter and intra MBs) equal to the model, with the link pair's reference writes | gatesim |
 
 | synthesis, full size, before placement | cells | macros | worst setup slack | worst hold slack |
 | --- | --- | --- | --- | --- |
 | slow corner (WC) | 556,818 | 61 | +183.7 ps | -60.0 ps |
 | fast corner (BC) | 556,818 | 61 | +919.2 ps | -60.0 ps |
 
-The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit c78c051, whose RTL is that of the current main. The worst setup path at WC runs in jv_huff's builder, from a merge item's weight into the write data of a package RAM, and the next in jv_xfm's inverse transform. At the earlier commit ef36f89, before the reference map, the link-mode error handling and the length table in macros, the block had 594,607 cells and 53 macros with +234.3 ps at WC. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
+The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit c78c051 and again, with the same figures, at 2af8987. The RTL changed after that (see the known issues) and was not synthesized whole again. The worst setup path at WC runs in jv_huff's builder, from a merge item's weight into the write data of a package RAM, and the next in jv_xfm's inverse transform. At the earlier commit ef36f89, before the reference map, the link-mode error handling and the length table in macros, the block had 594,607 cells and 53 macros with +234.3 ps at WC. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out module by module, because the synthesized design has about 557,000 cells. jv_mbuf, jv_recw, jv_sym, jv_pack, jv_intra and jv_md are laid out whole. jv_regs, jv_xfm and jv_huff are past 40,000 cells and are laid out by their parts, each below 40,000 cells. A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. The only setting that differs between modules is the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list (PNR_WAITING, empty at present) until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
+make pnr lays the block out module by module, because the synthesized design has about 557,000 cells. jv_mbuf, jv_recw, jv_sym and jv_pack are laid out whole. jv_regs, jv_xfm, jv_huff, jv_md and jv_intra are past 40,000 cells and are laid out by their parts, each below 40,000 cells, and one part, jv_md_cand, waits for a restructure (PNR_WAITING, see the known issues). A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. Two settings differ between modules: the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent, and the hold margin of jv_recw (25 instead of 10 ps), whose first layout missed hold at BC by 1.0 ps. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
 
-The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report.
+The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. jv_xfm_row was synthesized again after the transform weights moved into jv_pkg, and its netlist equals the laid-out one apart from source-location attributes.
 
 | module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jv_mbuf | jv_mbuf | 4,516 | 2 | 0 | 0 | +493.8 ps | +68.2 ps | +654.2 ps | +6.4 ps | ee8f690 |
-| jv_sym | jv_sym | 16,410 | 8 | 0 | 0 | +577.9 ps | +70.5 ps | +1,038.7 ps | +8.1 ps | ee8f690 |
-| jv_pack | jv_pack | 16,880 | 0 | 0 | 0 | +423.9 ps | +54.6 ps | +619.5 ps | +6.5 ps | ee8f690 |
-| jv_md | jv_md | 24,416 | 0 | 0 | 0 | +9.9 ps | +63.5 ps | +511.1 ps | +6.9 ps | ee8f690 |
 | jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps | ee8f690 |
 | jv_huff_tbl | jv_huff | 2,179 | 14 | 0 | 0 | +223.6 ps | +75.8 ps | +866.7 ps | +12.5 ps | ee8f690 |
 | jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps | ee8f690 |
@@ -109,36 +105,54 @@ The figures below are slack on extracted parasitics, each at the commit of main 
 | jv_regs_qt_rcp | jv_regs | 4,460 | 0 | 0 | 0 | +775.1 ps | +55.2 ps | +1,123.4 ps | +9.4 ps | ef36f89 |
 | jv_huff_len | jv_huff | 4,121 | 8 | 0 | 0 | +425.6 ps | +74.7 ps | +947.1 ps | +6.6 ps | 706f5a2 |
 | jv_xfm_row | jv_xfm | 16,231 | 0 | 0 | 0 | +50.9 ps | +71.8 ps | +755.9 ps | +5.8 ps | 706f5a2 |
-
-Parts of jv_regs, jv_xfm and jv_huff, with their cells after synthesis alone (make synth's flow step, ee8f690):
+| jv_recw | jv_recw | 10,342 | 2 | 0 | 0 | +289.8 ps | +97.8 ps | +557.1 ps | +17.1 ps | 2af8987 |
+| jv_huff_build | jv_huff | 26,239 | 12 | 0 | 0 | +113.6 ps | +67.7 ps | +827.9 ps | +4.2 ps | 2af8987 |
+@@LAYOUT_ROWS@@
+Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, the others from the RTL of 04f3087.
 
 | unit | part | module and parameters | cells after synthesis | copies in the unit | laid out |
 | --- | --- | --- | --- | --- | --- |
 | jv_regs | jv_regs_div | jv_regs_div | 259 | 1 | yes |
-| jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | not yet |
+| jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | @@QT_Q@@ |
 | jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | yes |
-| jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 8, OUT_W 20, SHIFT 9, META_W 11 (row pass, IN_W 9 at the current RTL) | 14,190 | 1 | yes, at IN_W 9 |
-| jv_xfm | jv_xfm_col | jv_xfm_row, IN_W 20, OUT_W 20, SHIFT 20, META_W 11 (column pass) | 30,852 | 1 | not yet |
+| jv_regs | jv_regs_qt_qcol | jv_ram_1r1w, 32 x 8 (quantization entries by column) | 1,411 | 8 | yes |
+| jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 9, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | yes |
+| jv_xfm | jv_xfm_col | jv_xfm_row, IN_W 20, OUT_W 20, SHIFT 20, META_W 11 (column pass) | 30,852 | 1 | @@XFM_COL@@ |
 | jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
+| jv_xfm | jv_xfm_dequant | jv_xfm_dequant, META_W 11 (dequantizer of the inverse transform) | 3,750 | 1 | @@DEQUANT@@ |
+| jv_xfm | jv_xfm_idct_col | jv_xfm_idct, IN_W 13, OUT_W 20, SHIFT 13, META_W 11 (inverse column pass) | 20,825 | 1 | not yet |
+| jv_xfm | jv_xfm_idct_row | jv_xfm_idct, IN_W 20, OUT_W 17, SHIFT 24, META_W 11 (inverse row pass) | 29,920 | 1 | not yet |
 | jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
-| jv_huff | jv_huff_build | jv_huff_build (builder, 12 macros) | 19,929 | 1 | not yet |
+| jv_huff | jv_huff_build | jv_huff_build (builder, 12 macros) | 19,929 | 1 | yes |
 | jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | yes, at 20 percent utilization (second attempt) |
 | jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
 | jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
-| jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros, at the current RTL) | 2,185 | 1 | yes |
+| jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros) | 2,185 | 1 | yes |
+| jv_md | jv_md_cand | jv_md_cand (candidate sample stores in flops) | 140,708 | 1 | no, waits for a restructure |
+| jv_md | jv_md_decide | jv_md_decide with jv_md_frame (4 macros) | 18,078 | 1 | not yet |
+| jv_md | jv_md_count | jv_md_count with jv_md_lanes (JPEG bit counter) | 9,474 | 1 | @@COUNT@@ |
+| jv_md | jv_md_guard | jv_md_guard (rate guard) | 9,254 | 1 | @@GUARD@@ |
+| jv_md | jv_md_bits | jv_md_bits with jv_md_lanes (link candidates' bit count) | 8,386 | 1 | @@BITS@@ |
+| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap | 4,153 | 1 | @@SLICE@@ |
+| jv_intra | jv_intra_sad | jv_intra_sad | 13,714 | 1 | not yet |
+| jv_intra | jv_intra_line | jv_intra_line (1 macro) | 3,428 | 1 | not yet |
 
-Logic that sits in a unit's top, or in the top of jv_regs_qt, and in no laid-out module (synthesis with the parts as black boxes, ee8f690):
+Logic that sits in a unit's top, or in a module of no layout, with its cells after synthesis with the parts as black boxes:
 
-| where | what | cells |
-| --- | --- | --- |
-| jv_regs | register file: control and frame registers, APB decode and read mux, reset sweep, event counters, interrupt, loss and write-response handling | 5,124 |
-| jv_regs_qt | write row decode and read address concatenation around the jv_ram_1r1w copies | 117 |
-| jv_xfm | level shift, row counter, the two transpose banks (2 x 8 x 8 x 20 bits), column read, reciprocal read-ahead and the coefficient and reciprocal registers before the quantizer | 6,406 |
-| jv_huff | set control, build control, cycle counter and the write index (jv_huff_index) | 398 |
+| where | what | cells | commit |
+| --- | --- | --- | --- |
+| jv_regs | register file: control and frame registers, APB decode and read mux, reset sweep, event counters, interrupt, loss and write-response handling | 6,213 | bdd52e7 |
+| jv_regs_qt | write row decode, read address concatenation and the link-mode minimum flags | 1,414 | bdd52e7 |
+| jv_xfm | level shift, row counter, forward transpose banks, column read, reciprocal read-ahead, coefficient and reciprocal registers, quantization entry read | 7,076 | 04f3087 |
+| jv_xfm_inverse | the two transpose banks of the inverse transform (2 x 8 x 8 x 20 bits), bank and row read control | 5,859 | 04f3087 |
+| jv_huff | set control, build control, cycle counter and the write index (jv_huff_index) | 398 | ee8f690 |
+| jv_md | mode steering, slot claim, the two job queues | 1,488 | 04f3087 |
+| jv_md_link | MB phase control, intra start, record reads, transform input, block bits and candidate totals | 2,967 | 04f3087 |
+| jv_md_feed | JPEG job feed | 508 | 04f3087 |
+| jv_intra | MB state, source beat store (24 x 128 bits), block edges, block engine, neighbor, sum and source row registers, mode decision, residual, inverse and reconstruction rows | 20,827 | 04f3087 |
+| jv_intra_pred, jv_intra_neighbors | the predictors and neighbor selection, two copies each, combinational | 4,932 | 04f3087 |
 
-At main bdd52e7, which came after these layouts, jv_regs_qt also holds eight 32 x 8 column copies of the quantization entries (jv_regs_qt_qcol, 1,411 cells each, laid out at ef36f89) and the link-mode minimum flags (jv_regs_qt's own logic 1,414 cells), the register file of jv_regs has 6,213 cells and the top of jv_huff 343 cells without jv_huff_index.
-
-The cell counts above are the logic cells of the routed layout, buffers included, without fill, tap and antenna cells. The cell counts of the laid-out units differ from the earlier table because the RTL and the hold buffering changed. jv_md's worst setup path at WC runs from desc_i to u_guard.budget_q and passes through three hold buffers. Those buffers leave 9.9 ps of slack.
+The cell counts of the layouts are the logic cells of the routed layout, buffers included, without fill, tap and antenna cells. jv_md's and jv_intra's figures of the parts table include the uncommitted removal of the link fill path as it stood then, which changes a few hundred cells.
 
 ## Known issues
 
@@ -156,7 +170,7 @@ The cell counts above are the logic cells of the routed layout, buffers included
 - jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
-- make gatesim has not been run on the RTL with the link-mode units, and its figure is from the JPEG-only RTL.
+- make synth and make gatesim were run at 2af8987. The later changes to jv_md_count and jv_md_bits (jv_md_lanes), jv_pack's header writers, jv_mbuf's early-end flag and the link path of jv_md and jv_intra were not synthesized or simulated at gate level. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 3 cycles per second in Icarus.
 - Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing.
 - Three backdoor tests of the RAM wrappers are skipped in the ASAP7 macro builds, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
