@@ -24,6 +24,12 @@ PNR_MODULES ?= $(PNR_UNITS) $(PNR_PARTS)
 PNR_WAITING ?= jv_md_cand
 ORFS_UNIT = $(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
   WORK_HOME=$(PNR_DIR)/$* JV_LAYOUT=$* NUM_CORES=$(NUM_CORES)
+# a layout is kept while the stamp in its folder matches the module's new synthesis, and a
+# layout made earlier is stamped from the tree that it was made from
+LAYOUT_SOURCE ?= $(REPO)
+ORFS_SCRATCH = $(MAKE) -C $(PNR_DIR)/$*.synth -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR)/$*.synth \
+  JV_LAYOUT=$* NUM_CORES=$(NUM_CORES)
+STAMP = $(PYTHON) $(REPO)/tools/pnr_stamp.py --flow $(FLOW_HOME)
 
 .PHONY: synth pnr pnr-report
 
@@ -44,7 +50,33 @@ pnr: $(addprefix pnr-,$(PNR_MODULES))
 pnr-report:
 	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING))
 
+# the scratch synthesis becomes the first step of a layout that runs again, and the check
+# exits with 3 for a layout that runs
 pnr-%:
-	mkdir -p $(PNR_DIR)/$*
-	$(ORFS_UNIT) finish
-	$(ORFS_UNIT) run RUN_SCRIPT=$(REPO)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=6_3_check
+	rm -rf $(PNR_DIR)/$*.synth
+	mkdir -p $(PNR_DIR)/$*.synth
+	$(ORFS_SCRATCH) DESIGN_CONFIG=$(CONFIG) synth
+	$(STAMP) --config $(CONFIG) --check-script $(REPO)/syn/pnr_check.tcl \
+	  check $(PNR_DIR)/$* $(PNR_DIR)/$*.synth; \
+	case $$? in \
+	0) rm -rf $(PNR_DIR)/$*.synth ;; \
+	3) rm -rf $(PNR_DIR)/$* && mv $(PNR_DIR)/$*.synth $(PNR_DIR)/$* && \
+	  $(ORFS_UNIT) finish && \
+	  $(ORFS_UNIT) run RUN_SCRIPT=$(REPO)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=6_3_check && \
+	  $(STAMP) --config $(CONFIG) --check-script $(REPO)/syn/pnr_check.tcl \
+	    write $(PNR_DIR)/$* $(PNR_DIR)/$* ;; \
+	*) exit 1 ;; \
+	esac
+
+# the stamp of a finished layout, from LAYOUT_SOURCE, which must synthesize to its netlist
+# a tree that predates the layout names would synthesize the whole block, so it is refused
+pnr-stamp-%:
+	rm -rf $(PNR_DIR)/$*.synth
+	mkdir -p $(PNR_DIR)/$*.synth
+	$(ORFS_SCRATCH) DESIGN_CONFIG=$(LAYOUT_SOURCE)/syn/config.mk -s --no-print-directory \
+	  print-DESIGN_NICKNAME | grep -qx 'DESIGN_NICKNAME: $*' || \
+	  { echo "FAIL: $(LAYOUT_SOURCE) does not lay out $* by that name"; exit 1; }
+	$(ORFS_SCRATCH) DESIGN_CONFIG=$(LAYOUT_SOURCE)/syn/config.mk synth
+	$(STAMP) --config $(LAYOUT_SOURCE)/syn/config.mk --check-script $(LAYOUT_SOURCE)/syn/pnr_check.tcl \
+	  write $(PNR_DIR)/$* $(PNR_DIR)/$*.synth
+	rm -rf $(PNR_DIR)/$*.synth

@@ -3,7 +3,8 @@
 usage: python tools/pnr_report.py MODULE_DIR [MODULE_DIR ...]
 
 Each folder is named by its layout (a unit or a part of one, syn/config.mk) and must hold
-that layout's logs; a missing folder, log or figure fails the module.
+that layout's logs; a missing folder, log or figure fails the module. The stamp written by
+make pnr tells whether the layout was run or kept and from which commit it was made.
 """
 
 import argparse
@@ -92,6 +93,13 @@ def unit_summary(folder):
         if listed != row["drc"]:
             errors.append(f"router DRC count {row['drc']} disagrees with {listed} listed")
 
+    # the first two lines of the stamp (tools/pnr_stamp.py)
+    stamp = folder / "pnr.stamp"
+    lines = stamp.read_text().splitlines()[:2] if stamp.is_file() else []
+    header = dict(line.partition(" ")[::2] for line in lines)
+    row["layout"] = header.get("layout", "unstamped")
+    row["commit"] = header.get("commit")
+
     texts = [log.read_text(errors="replace") for log in sorted(folder.glob(f"logs/*/{folder.name}/*/*.log"))]
     row["minutes"] = sum(elapsed_seconds(text) for text in texts) / 60
     memory = [int(value) for text in texts for value in re.findall(r"Peak memory: (\d+)KB", text)]
@@ -110,7 +118,7 @@ def main():
 
     heads = ["module", "cells", "macros", "unrouted", "drc"]
     heads += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
-    heads += ["minutes", "peak GB"]
+    heads += ["minutes", "peak GB", "layout", "commit"]
     print("  ".join(f"{head:>10}" for head in heads))
 
     failures = []
@@ -121,6 +129,7 @@ def main():
         for corner in CORNERS:
             cells += [show(row.get(f"{kind} {corner}"), ".1f") for kind in ("setup", "hold")]
         cells += [show(row["minutes"], ".0f"), show(row["memory"], ".1f")]
+        cells += [row.get("layout", "none"), show(row.get("commit"), "s")]
         print("  ".join(f"{cell:>10}" for cell in cells))
         failures += [f"{row['unit']}: {error}" for error in errors]
 
