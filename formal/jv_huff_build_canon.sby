@@ -5,6 +5,8 @@ full
 [options]
 mode bmc
 depth 20
+legal: timeout 1200
+full: timeout 7200
 
 [engines]
 smtbmc bitwuzla
@@ -19,4 +21,5 @@ jv_assert_formal.svh
 ../rtl/jv_assert.svh
 ../rtl/jv_pkg.sv
 ../rtl/jv_huff_build_canon.sv
+jv_fv.svh
 jv_huff_build_canon_fv.sv

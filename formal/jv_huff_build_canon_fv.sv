@@ -1,4 +1,5 @@
 `include "jv_assert.svh"
+`include "jv_fv.svh"
 
 module jv_huff_build_canon_fv
   import jv_pkg::*;
@@ -121,23 +122,12 @@ module jv_huff_build_canon_fv
       assume (!rst_ni);
     end
   end
-
-  `define JV_FV_ASSUME(name, prop) \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`else
-  // simulation checks the assumptions as assertions, from the first edge after time zero
-  `define JV_FV_ASSUME(name, prop) \
-  /* verilator lint_off SYNCASYNCNET */ \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop)); \
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
   `JV_FV_ASSUME(start_idle_m, !(start_i && running_q))
   `JV_FV_ASSUME(bits_held_m, !running_q || start_i || bits_i == bits_q)
   `JV_FV_ASSUME(leaves_m, !start_i || leaves <= WIDE_W'(MAX_LEAVES))
   `JV_FV_ASSUME(kraft_m, !start_i || kraft <= (WIDE_W + 9)'(KRAFT_MAX))
-
-  `undef JV_FV_ASSUME
 
   // C(k) = (C(k-1) + N(k-1)) << 1 with no wrap
   `JV_ASSERT(canon_chain_a, !finished_q || chain_ok)

@@ -18,9 +18,9 @@ deep: timeout 7200
 smtbmc bitwuzla
 
 [script]
-prove: read_slang --single-unit -D FORMAL jv_pkg.sv jv_sym_pkg.sv jv_ram_pkg.sv jv_ram_1r1w.sv jv_md_frame.sv jv_md_decide.sv jv_md_decide_check.sv jv_md_decide_fv.sv --top jv_md_decide_fv
-cover: read_slang --single-unit -D FORMAL jv_pkg.sv jv_sym_pkg.sv jv_ram_pkg.sv jv_ram_1r1w.sv jv_md_frame.sv jv_md_decide.sv jv_md_decide_check.sv jv_md_decide_fv.sv --top jv_md_decide_fv
-deep: read_slang --single-unit -D FORMAL -D JV_FV_DEEP jv_pkg.sv jv_sym_pkg.sv jv_ram_pkg.sv jv_ram_1r1w.sv jv_md_frame.sv jv_md_decide.sv jv_md_decide_check.sv jv_md_decide_fv.sv --top jv_md_decide_fv
+prove: read_slang --single-unit -D FORMAL jv_pkg.sv jv_sym_pkg.sv jv_ram_pkg.sv jv_ram_1r1w.sv jv_md_frame.sv jv_md_decide.sv jv_md_decide_check.sv jv_fv_lanes.sv jv_md_decide_fv.sv --top jv_md_decide_fv
+cover: read_slang --single-unit -D FORMAL jv_pkg.sv jv_sym_pkg.sv jv_ram_pkg.sv jv_ram_1r1w.sv jv_md_frame.sv jv_md_decide.sv jv_md_decide_check.sv jv_fv_lanes.sv jv_md_decide_fv.sv --top jv_md_decide_fv
+deep: read_slang --single-unit -D FORMAL -D JV_FV_DEEP jv_pkg.sv jv_sym_pkg.sv jv_ram_pkg.sv jv_ram_1r1w.sv jv_md_frame.sv jv_md_decide.sv jv_md_decide_check.sv jv_fv_lanes.sv jv_md_decide_fv.sv --top jv_md_decide_fv
 prep -top jv_md_decide_fv
 
 [files]
@@ -31,5 +31,7 @@ prep -top jv_md_decide_fv
 ../rtl/jv_ram_1r1w.sv
 ../rtl/jv_md_frame.sv
 ../rtl/jv_md_decide.sv
+jv_fv.svh
+jv_fv_lanes.sv
 jv_md_decide_check.sv
 jv_md_decide_fv.sv

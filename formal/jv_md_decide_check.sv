@@ -37,9 +37,8 @@ module jv_md_decide_check
     input logic      [LEN_LANES-1:0][ SYM_W-1:0] len_rd_symbol_i,
     input logic      [LEN_LANES-1:0][CLEN_W-1:0] len_rd_len_i,
 
-    input logic [  BUDGET_W-1:0] fb_current_i,
-    input logic [  BUDGET_W-1:0] fb_default_i,
-    input logic [MCU_BITS_W-1:0] fill_bits_i,
+    input logic [BUDGET_W-1:0] fb_current_i,
+    input logic [BUDGET_W-1:0] fb_default_i,
 
     input logic                             cand_valid_i,
     input logic                             cand_ready_i,
@@ -86,36 +85,22 @@ module jv_md_decide_check
     end
   end
 
-  // answers by set: side table of both sets, dc and eob codes of the default set
-  logic [LEN_LANES-1:0] answer_valid;
+  // side table answers of both sets
   logic [LEN_LANES-1:0] answer_dflt;
-  jv_table_e [LEN_LANES-1:0] answer_table;
   logic [LEN_LANES-1:0][SYM_W-1:0] answer_symbol;
   logic [LEN_LANES-1:0] answer_side;
-  logic [LEN_LANES-1:0] answer_dc;
-  logic [LEN_LANES-1:0] answer_eob;
 
   always_comb begin
     for (int i = 0; i < LEN_LANES; i++) begin
-      answer_valid[i] = lane_valid_q[LEN_LAT-1][i];
       answer_dflt[i] = lane_dflt_q[LEN_LAT-1][i];
-      answer_table[i] = lane_table_q[LEN_LAT-1][i];
       answer_symbol[i] = lane_symbol_q[LEN_LAT-1][i];
-      answer_side[i] = answer_valid[i] && answer_table[i] == TBL_SIDE &&
+      answer_side[i] = lane_valid_q[LEN_LAT-1][i] && lane_table_q[LEN_LAT-1][i] == TBL_SIDE &&
           answer_symbol[i] < SYM_W'(SIDE_USED);
-      answer_dc[i] = answer_valid[i] && answer_dflt[i] &&
-          (answer_table[i] == TBL_DC_LUMA || answer_table[i] == TBL_DC_CHROMA) &&
-          answer_symbol[i] < SYM_W'(DC_SYMS);
-      answer_eob[i] = answer_valid[i] && answer_dflt[i] &&
-          (answer_table[i] == TBL_AC_LUMA || answer_table[i] == TBL_AC_CHROMA) &&
-          answer_symbol[i] == SYM_EOB;
     end
   end
 
   logic [SETS-1:0][SIDE_USED-1:0][CLEN_W-1:0] side_q;
   logic [SETS-1:0][SIDE_USED-1:0] side_seen_q;
-  logic [1:0][DC_SYMS-1:0][CLEN_W-1:0] dflt_dc_q;
-  logic [1:0][CLEN_W-1:0] dflt_eob_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,12 +120,6 @@ module jv_md_decide_check
     for (int i = 0; i < LEN_LANES; i++) begin
       if (answer_side[i]) begin
         side_q[answer_dflt[i]][SIDE_W'(answer_symbol[i])] <= len_rd_len_i[i];
-      end
-      if (answer_dc[i]) begin
-        dflt_dc_q[answer_table[i]==TBL_DC_CHROMA][answer_symbol[i][3:0]] <= len_rd_len_i[i];
-      end
-      if (answer_eob[i]) begin
-        dflt_eob_q[answer_table[i]==TBL_AC_CHROMA] <= len_rd_len_i[i];
       end
     end
   end
@@ -167,7 +146,6 @@ module jv_md_decide_check
   logic [MCU_BITS_W-1:0] inter_bits_q;
   logic [MCU_BITS_W-1:0] intra_bits_q;
   logic [MCU_BITS_W-1:0] fb_bits_q;
-  logic [MCU_BITS_W-1:0] fill_bits_q;
   jv_intra_mode_e [LUMA_BLOCKS-1:0] modes_q;
 
   assign accept = cand_valid_i && cand_ready_i;
@@ -179,7 +157,6 @@ module jv_md_decide_check
       inter_bits_q <= cand_inter_bits_i;
       intra_bits_q <= cand_intra_bits_i;
       fb_bits_q <= cand_fb_bits_i;
-      fill_bits_q <= fill_bits_i;
       modes_q <= cand_modes_i;
     end
   end
@@ -244,11 +221,7 @@ module jv_md_decide_check
 
   // exact bits b of the committed mb from the code lengths of its slice's set
   logic [SUM_W-1:0] bits;
-  logic [SUM_W-1:0] dflt_fill;
   logic lengths_seen;
-
-  assign dflt_fill = 4 * (SUM_W'(dflt_dc_q[0][0]) + SUM_W'(dflt_eob_q[0])) +
-      2 * (SUM_W'(dflt_dc_q[1][0]) + SUM_W'(dflt_eob_q[1]));
 
   always_comb begin
     bits = SUM_W'(side_q[set][type_symbol]);
@@ -268,13 +241,7 @@ module jv_md_decide_check
           lengths_seen = lengths_seen && side_seen_q[set][mode_symbol[b]];
         end
       end
-      default: begin
-        if (commit_i.kind == MCU_FILL) begin
-          bits = bits + (set ? dflt_fill : SUM_W'(fill_bits_q));
-        end else begin
-          bits = bits + SUM_W'(fb_bits_q);
-        end
-      end
+      default: bits = bits + SUM_W'(fb_bits_q);
     endcase
   end
 
@@ -335,6 +302,9 @@ module jv_md_decide_check
   // every mb fits U + b + (n - 1) F <= B, so no slice packet exceeds BUDGET
   `JV_CHECK(budget_a, !counted || fits)
 
+  // a link mb is never a fill mb
+  `JV_CHECK(kind_a, !counted || commit_i.kind != MCU_FILL)
+
   // one set per slice, and no more mbs than the slice holds
   `JV_CHECK(slice_set_a, !counted || same_set)
   `JV_CHECK(slice_count_a, !counted || in_count)
@@ -367,7 +337,6 @@ bind jv_md_decide jv_md_decide_check u_decide_check (
     .len_rd_len_i      (len_rd_len_i),
     .fb_current_i      (fb_current_i),
     .fb_default_i      (fb_default_i),
-    .fill_bits_i       (fill_bits_i),
     .cand_valid_i      (cand_valid_i),
     .cand_ready_i      (cand_ready_o),
     .cand_job_i        (cand_job_i),

@@ -1,3 +1,5 @@
+`include "jv_fv.svh"
+
 module jv_md_decide_fv
   import jv_pkg::*;
   import jv_sym_pkg::*;
@@ -22,14 +24,13 @@ module jv_md_decide_fv
     input logic     verdict_reject_i,
     input logic     abort_i,
 
-    input logic [      SETS-1:0][SIDE_USED-1:0][ CLEN_W-1:0]             side_table_i,
-    input logic [      SETS-1:0][          1:0][DC_SYMS-1:0][CLEN_W-1:0] dc_table_i,
-    input logic [      SETS-1:0][          1:0][ CLEN_W-1:0]             eob_table_i,
-    input logic [      SETS-1:0][          1:0][ CLEN_W-1:0]             zrl_table_i,
-    input logic [ LEN_LANES-1:0][   CLEN_W-1:0]                          len_rd_len_i,
-    input logic [  BUDGET_W-1:0]                                         fb_current_i,
-    input logic [  BUDGET_W-1:0]                                         fb_default_i,
-    input logic [MCU_BITS_W-1:0]                                         fill_bits_i,
+    input logic [     SETS-1:0][SIDE_USED-1:0][ CLEN_W-1:0]             side_table_i,
+    input logic [     SETS-1:0][          1:0][DC_SYMS-1:0][CLEN_W-1:0] dc_table_i,
+    input logic [     SETS-1:0][          1:0][ CLEN_W-1:0]             eob_table_i,
+    input logic [     SETS-1:0][          1:0][ CLEN_W-1:0]             zrl_table_i,
+    input logic [LEN_LANES-1:0][   CLEN_W-1:0]                          len_rd_len_i,
+    input logic [ BUDGET_W-1:0]                                         fb_current_i,
+    input logic [ BUDGET_W-1:0]                                         fb_default_i,
 
     input logic                                         cand_valid_i,
     input jv_job_t                                      cand_job_i,
@@ -71,7 +72,6 @@ module jv_md_decide_fv
   logic                                                      out_valid;
   logic           [PART_BEAT_W-1:0]                          out_beat;
   jv_mb_type_e                                               out_type;
-  logic                                                      out_fill;
   logic                                                      cs_wr_en;
   logic                                                      cs_wr_slot;
   logic           [      BLK_W-1:0]                          cs_wr_block;
@@ -113,7 +113,6 @@ module jv_md_decide_fv
       .len_rd_len_i      (len_rd_len_i),
       .fb_current_i      (fb_current_i),
       .fb_default_i      (fb_default_i),
-      .fill_bits_i       (fill_bits_i),
       .dflt_dc_len_o     (dflt_dc_len),
       .dflt_eob_len_o    (dflt_eob_len),
       .dflt_zrl_len_o    (dflt_zrl_len),
@@ -137,7 +136,6 @@ module jv_md_decide_fv
       .out_valid_o       (out_valid),
       .out_beat_o        (out_beat),
       .out_type_o        (out_type),
-      .out_fill_o        (out_fill),
       .out_data_i        (out_data_i),
       .cs_wr_en_o        (cs_wr_en),
       .cs_wr_slot_o      (cs_wr_slot),
@@ -181,11 +179,10 @@ module jv_md_decide_fv
     return sum;
   endfunction
 
-  // F of each set, the worst fallback mb, and the fill mb of the current set
+  // F of each set and the worst fallback mb
   logic [SETS-1:0][SUM_W-1:0] blocks_worst;
   logic [SETS-1:0][SUM_W-1:0] bound;
   logic [SUM_W-1:0] bound_max;
-  logic [SUM_W-1:0] fill_ref;
 
   always_comb begin
     for (int set = 0; set < SETS; set++) begin
@@ -206,9 +203,6 @@ module jv_md_decide_fv
           blocks_worst[set];
     end
     bound_max = bound[0] > bound[1] ? bound[0] : bound[1];
-    fill_ref = SUM_W'(LUMA_BLOCKS) * (SUM_W'(dc_table_i[0][0][0]) + SUM_W'(eob_table_i[0][0])) +
-        SUM_W'(MB_BLOCKS - LUMA_BLOCKS) *
-        (SUM_W'(dc_table_i[0][1][0]) + SUM_W'(eob_table_i[0][1]));
   end
 
   // frame-start check of the specification
@@ -305,13 +299,13 @@ module jv_md_decide_fv
     end
   end
 
+  // no link job is a fill or a drop
   logic job_legal;
 
   always_comb begin
     job_legal = open_q && side_ready;
     unique case (cand_job_i.kind)
       JOB_MCU:   job_legal = job_legal && SUM_W'(cand_fb_bits_i) <= blocks_worst[cand_dflt_i];
-      JOB_FILL:  job_legal = job_legal;
       JOB_ABORT: job_legal = open_q;
       default:   job_legal = 1'b0;
     endcase
@@ -328,54 +322,33 @@ module jv_md_decide_fv
   end
 
   // length look-ups answered from the tables two cycles later
-  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_valid_q;
-  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_dflt_q;
-  jv_table_e [LEN_LAT-1:0][LEN_LANES-1:0] lane_table_q;
-  logic [LEN_LAT-1:0][LEN_LANES-1:0][SYM_W-1:0] lane_symbol_q;
+  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_valid;
+  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_dflt;
+  jv_table_e [LEN_LAT-1:0][LEN_LANES-1:0] lane_table;
+  logic [LEN_LAT-1:0][LEN_LANES-1:0][SYM_W-1:0] lane_symbol;
   logic lanes_answered;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_valid_q <= '0;
-    end else begin
-      lane_valid_q <= {lane_valid_q[LEN_LAT-2:0], len_rd_valid};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lane_dflt_q   <= {lane_dflt_q[LEN_LAT-2:0], len_rd_dflt};
-    lane_table_q  <= {lane_table_q[LEN_LAT-2:0], len_rd_table};
-    lane_symbol_q <= {lane_symbol_q[LEN_LAT-2:0], len_rd_symbol};
-  end
-
-  always_comb begin
-    lanes_answered = 1'b1;
-    for (int i = 0; i < LEN_LANES; i++) begin
-      logic dflt;
-      logic chroma;
-      jv_table_e table_id;
-      logic [SYM_W-1:0] symbol;
-      dflt = lane_dflt_q[LEN_LAT-1][i];
-      table_id = lane_table_q[LEN_LAT-1][i];
-      symbol = lane_symbol_q[LEN_LAT-1][i];
-      chroma = table_id == TBL_DC_CHROMA || table_id == TBL_AC_CHROMA;
-      if (lane_valid_q[LEN_LAT-1][i]) begin
-        if (table_id == TBL_SIDE && symbol < SYM_W'(SIDE_USED)) begin
-          lanes_answered = lanes_answered && len_rd_len_i[i] == side_table_i[dflt][symbol];
-        end else if ((table_id == TBL_DC_LUMA || table_id == TBL_DC_CHROMA) &&
-                     symbol < SYM_W'(DC_SYMS)) begin
-          lanes_answered = lanes_answered &&
-              len_rd_len_i[i] == dc_table_i[dflt][chroma][symbol[3:0]];
-        end else if ((table_id == TBL_AC_LUMA || table_id == TBL_AC_CHROMA) &&
-                     symbol == SYM_EOB) begin
-          lanes_answered = lanes_answered && len_rd_len_i[i] == eob_table_i[dflt][chroma];
-        end else if ((table_id == TBL_AC_LUMA || table_id == TBL_AC_CHROMA) &&
-                     symbol == SYM_ZRL) begin
-          lanes_answered = lanes_answered && len_rd_len_i[i] == zrl_table_i[dflt][chroma];
-        end
-      end
-    end
-  end
+  jv_fv_lanes #(
+      .SETS     (SETS),
+      .SIDE_USED(SIDE_USED)
+  ) u_lanes (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_valid_i  (len_rd_valid),
+      .rd_dflt_i   (len_rd_dflt),
+      .rd_table_i  (len_rd_table),
+      .rd_symbol_i (len_rd_symbol),
+      .rd_len_i    (len_rd_len_i),
+      .side_table_i(side_table_i),
+      .dc_table_i  (dc_table_i),
+      .eob_table_i (eob_table_i),
+      .zrl_table_i (zrl_table_i),
+      .valid_o     (lane_valid),
+      .dflt_o      (lane_dflt),
+      .table_o     (lane_table),
+      .symbol_o    (lane_symbol),
+      .answered_o  (lanes_answered)
+  );
 
   logic lengths_legal;
 
@@ -451,14 +424,6 @@ module jv_md_decide_fv
     end
   end
 
-  // the design is read with its own checks off, so the harness keeps its own macros
-  `define JV_FV_ASSUME(name, prop) \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-  `define JV_FV_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-  `define JV_FV_COVER(name, prop) \
-  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-
   // small frames, and the shadow and the tables change only at frame start
   logic geometry_legal;
   logic shadow_held;
@@ -470,8 +435,7 @@ module jv_md_decide_fv
       desc_i.rows_per_slice != '0;
   assign shadow_held = desc_i == desc_last_q && side_table_i == side_last_q &&
       dc_table_i == dc_last_q && eob_table_i == eob_last_q && zrl_table_i == zrl_last_q;
-  assign bounds_given = SUM_W'(fb_current_i) == bound[0] && SUM_W'(fb_default_i) == bound[1] &&
-      SUM_W'(fill_bits_i) == fill_ref;
+  assign bounds_given = SUM_W'(fb_current_i) == bound[0] && SUM_W'(fb_default_i) == bound[1];
   assign begin_legal = idle && !checking_q && !cand_valid_i && !commit_valid && !rs_commit_valid;
 
   `JV_FV_ASSUME(geometry_m, geometry_legal)
@@ -481,7 +445,7 @@ module jv_md_decide_fv
   // jv_huff answers every lane with latency 2
   `JV_FV_ASSUME(lanes_m, lanes_answered)
 
-  // F of each set and the fill mb's blocks as jv_md_guard gives them
+  // F of each set as jv_md_guard gives it
   `JV_FV_ASSUME(bounds_m, bounds_given)
 
   // a frame starts once the previous one has left, and gets one verdict by the specification
@@ -496,7 +460,36 @@ module jv_md_decide_fv
   `JV_FV_ASSUME(cand_m, !cand_valid_i || job_legal)
   `JV_FV_ASSUME(cand_held_m, !cand_held_q || (cand_valid_i && cand_now == cand_last_q))
 
-  `undef JV_FV_ASSUME
+  // slots as jv_sym and jv_recw keep them: free after reset, busy only after a commit into
+  // them, and the slot next in turn takes a commit whenever it is free
+  logic [1:0] cs_free_q;
+  logic [1:0] rs_free_q;
+  logic [1:0] cs_taken_q;
+  logic [1:0] rs_taken_q;
+  logic slots_held;
+  logic ready_given;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cs_free_q  <= '1;
+      rs_free_q  <= '1;
+      cs_taken_q <= '0;
+      rs_taken_q <= '0;
+    end else begin
+      cs_free_q  <= cs_free_i;
+      rs_free_q  <= rs_free_i;
+      cs_taken_q <= commit_valid && cs_commit_ready_i ? 2'b01 << commit_info.slot : '0;
+      rs_taken_q <= rs_commit_valid && rs_commit_ready_i ? 2'b01 << rs_commit.slot : '0;
+    end
+  end
+
+  assign slots_held = (cs_free_q & ~cs_taken_q & ~cs_free_i) == '0 &&
+      (rs_free_q & ~rs_taken_q & ~rs_free_i) == '0;
+  assign ready_given = (!commit_valid || cs_commit_ready_i == cs_free_i[commit_info.slot]) &&
+      (!rs_commit_valid || rs_commit_ready_i == rs_free_i[rs_commit.slot]);
+
+  `JV_FV_ASSUME(slots_held_m, slots_held)
+  `JV_FV_ASSUME(ready_m, ready_given)
 
   // induction invariants over the state of the design, the checker and the harness
   localparam int unsigned READS = 2 * SIDE_USED + 2 * DC_SYMS + 4;
@@ -517,6 +510,7 @@ module jv_md_decide_fv
   localparam logic [3:0] S_CHOOSE = 4'd10;
   localparam logic [3:0] S_UPDATE = 4'd11;
   localparam logic [3:0] S_WAIT = 4'd12;
+  localparam logic [3:0] S_WRITE = 4'd13;
   localparam logic [3:0] S_COMMIT = 4'd14;
 
   // the frame loader's read order
@@ -586,7 +580,7 @@ module jv_md_decide_fv
     reads_ok = u_dut.u_frame.rd_valid_q ==
         (run && step >= STEP_W'(1) && step <= STEP_W'(READ_STEPS) ? '1 : '0);
     for (int k = 0; k < LEN_LAT; k++) begin
-      reads_ok = reads_ok && lane_valid_q[k] ==
+      reads_ok = reads_ok && lane_valid[k] ==
           (run && step >= STEP_W'(k + 2) && step <= STEP_W'(READ_STEPS + k + 1) ? '1 : '0);
     end
     for (int i = 0; i < LEN_LANES; i++) begin
@@ -595,9 +589,9 @@ module jv_md_decide_fv
             u_dut.u_frame.rd_q[i] == read_entry((int'(step) - 1) * LEN_LANES + i);
       end
       for (int k = 0; k < LEN_LAT; k++) begin
-        if (lane_valid_q[k][i]) begin
+        if (lane_valid[k][i]) begin
           reads_ok = reads_ok &&
-              {lane_dflt_q[k][i], lane_table_q[k][i], lane_symbol_q[k][i]} ==
+              {lane_dflt[k][i], lane_table[k][i], lane_symbol[k][i]} ==
               read_entry((int'(step) - 2 - k) * LEN_LANES + i);
         end
       end
@@ -626,27 +620,17 @@ module jv_md_decide_fv
         end
       end
     end
-    for (int t = 0; t < 2; t++) begin
-      for (int c = 0; c < DC_SYMS; c++) begin
-        if (written[2*SIDE_USED+t*DC_SYMS+c] && !frame_begin_i) begin
-          recorded_ok = recorded_ok && u_dut.u_decide_check.dflt_dc_q[t][c] == dc_table_i[1][t][c];
-        end
-      end
-      if (written[2*SIDE_USED+2*DC_SYMS+t] && !frame_begin_i) begin
-        recorded_ok = recorded_ok && u_dut.u_decide_check.dflt_eob_q[t] == eob_table_i[1][t];
-      end
-    end
   end
 
   always_comb begin
-    lanes_copied = u_dut.u_decide_check.lane_valid_q == lane_valid_q;
+    lanes_copied = u_dut.u_decide_check.lane_valid_q == lane_valid;
     for (int k = 0; k < LEN_LAT; k++) begin
       for (int i = 0; i < LEN_LANES; i++) begin
-        if (lane_valid_q[k][i]) begin
+        if (lane_valid[k][i]) begin
           lanes_copied = lanes_copied &&
-              u_dut.u_decide_check.lane_dflt_q[k][i] == lane_dflt_q[k][i] &&
-              u_dut.u_decide_check.lane_table_q[k][i] == lane_table_q[k][i] &&
-              u_dut.u_decide_check.lane_symbol_q[k][i] == lane_symbol_q[k][i];
+              u_dut.u_decide_check.lane_dflt_q[k][i] == lane_dflt[k][i] &&
+              u_dut.u_decide_check.lane_table_q[k][i] == lane_table[k][i] &&
+              u_dut.u_decide_check.lane_symbol_q[k][i] == lane_symbol[k][i];
         end
       end
     end
@@ -711,12 +695,11 @@ module jv_md_decide_fv
        slice_row_q < desc_i.rows_per_slice && (at_start || slice_row_q == pos_y_q - slice_y_q));
 
   assign job_ok = u_dut.job_q == job && u_dut.abort_q == (job.kind == JOB_ABORT) &&
-      u_dut.fill_q == (job.kind == JOB_FILL) &&
       u_dut.inter_blocks_q == u_dut.u_decide_check.inter_bits_q &&
       u_dut.intra_blocks_q == u_dut.u_decide_check.intra_bits_q &&
       u_dut.modes_q == u_dut.u_decide_check.modes_q;
 
-  assign flags_ok = job.kind != JOB_DROP && job.mcu_x < desc_i.mcu_cols &&
+  assign flags_ok = job.kind == JOB_MCU && job.mcu_x < desc_i.mcu_cols &&
       job.mcu_y < desc_i.mcu_rows && job.mcu_y >= slice_y_q &&
       job_row < desc_i.rows_per_slice &&
       job.first_in_slice == (job.mcu_x == '0 && job_row == '0) &&
@@ -740,10 +723,19 @@ module jv_md_decide_fv
       hand_abort_a,
       state == S_IDLE || !u_dut.abort_q || (!open_q && (state == S_WAIT || state == S_COMMIT)))
   `JV_FV_ASSERT(hand_first_a, state == S_IDLE || state > S_SLICE_BOUND || job.first_in_slice)
-  `JV_FV_ASSERT(hand_commit_a, state == S_IDLE || state == S_COMMIT || !u_dut.cs_done_q)
   `JV_FV_ASSERT(hand_frame_a, state == S_IDLE || (accepted && (ready || u_dut.abort_q)))
   `JV_FV_ASSERT(hand_job_a, state == S_IDLE || job_ok)
   `JV_FV_ASSERT(hand_position_a, !in_hand || frame_begin_i || (flags_ok && after_ok))
+
+  // the slots claimed at the end of the wait stay free, so both commits are taken at once
+  logic claimed_ok;
+
+  assign claimed_ok = !(state == S_WRITE || state == S_COMMIT) ||
+      (cs_free_q[u_dut.cs_slot_q] && (u_dut.abort_q || rs_free_q[u_dut.rs_slot_q]));
+
+  `JV_FV_ASSERT(claimed_a, claimed_ok)
+  `JV_FV_ASSERT(commit_ready_a,
+                (!commit_valid || cs_commit_ready_i) && (!rs_commit_valid || rs_commit_ready_i))
 
   // candidate bits of the job, as the guard assumes them
   logic [SUM_W-1:0] fb_slice;
@@ -754,31 +746,23 @@ module jv_md_decide_fv
   assign side_set = side_table_i[slice_dflt_q];
   assign blocks_ok = u_dut.dflt_q == slice_dflt_q &&
       (job.first_in_slice || u_dut.u_decide_check.slice_set_q == slice_dflt_q) &&
-      SUM_W'(u_dut.u_decide_check.fill_bits_q) == fill_ref &&
-      u_dut.fb_blocks_q == (!u_dut.fill_q ? u_dut.u_decide_check.fb_bits_q :
-                            u_dut.dflt_q ? u_dut.dflt_fill_bits :
-                            u_dut.u_decide_check.fill_bits_q) &&
-      (job.kind != JOB_MCU ||
-       SUM_W'(u_dut.u_decide_check.fb_bits_q) <= blocks_worst[slice_dflt_q]) &&
+      u_dut.fb_blocks_q == u_dut.u_decide_check.fb_bits_q &&
+      SUM_W'(u_dut.u_decide_check.fb_bits_q) <= blocks_worst[slice_dflt_q] &&
       SUM_W'(u_dut.u_decide_check.inter_bits_q) <= SUM_W'(BLOCK_BITS_MAX) &&
       SUM_W'(u_dut.u_decide_check.intra_bits_q) <= SUM_W'(BLOCK_BITS_MAX);
 
   `JV_FV_ASSERT(hand_blocks_a, !in_hand || frame_begin_i || blocks_ok)
 
-  // phases of the mb in hand
+  // phases of the mb in hand, which commits in its last cycle in hand
   logic between;
   logic deciding;
   logic updated;
-  logic committed;
-  logic decided;
   logic handled;
 
-  assign between   = state == S_IDLE && open_q && !at_start && !frame_begin_i;
-  assign committed = in_hand && state == S_COMMIT && u_dut.cs_done_q;
-  assign deciding  = in_hand && state >= S_SIDE && state <= S_UPDATE && !frame_begin_i;
-  assign updated   = in_hand && state >= S_WAIT && !committed && !frame_begin_i;
-  assign decided   = in_hand && !committed && !frame_begin_i;
-  assign handled   = in_hand && !frame_begin_i;
+  assign between  = state == S_IDLE && open_q && !at_start && !frame_begin_i;
+  assign deciding = in_hand && state >= S_SIDE && state <= S_UPDATE && !frame_begin_i;
+  assign updated  = in_hand && state >= S_WAIT && !frame_begin_i;
+  assign handled  = in_hand && !frame_begin_i;
 
   // guard values of the slice: U, n and B
   logic [SUM_W-1:0] check_used;
@@ -806,10 +790,9 @@ module jv_md_decide_fv
   logic between_ok;
   logic deciding_ok;
   logic updated_ok;
-  logic committed_ok;
   logic done_ok;
 
-  assign count_ok = (!decided || left_ref == slice_count - job_index) &&
+  assign count_ok = (!handled || left_ref == slice_count - job_index) &&
       (!between || check_left == slice_count - next_index);
 
   assign registers_ok = u_dut.slice_bits_q == RESULT_W'(u_dut.used_q) &&
@@ -833,23 +816,17 @@ module jv_md_decide_fv
       dut_left == rest_ref && SUM_W'(u_dut.chosen_bits_q) == u_dut.u_decide_check.bits &&
       dut_used + dut_left <= budget_ref);
 
-  logic [SUM_W-1:0] check_reserve;
-
-  assign check_reserve = times(MCU_W'(check_left), fb_slice);
-  assign committed_ok = !committed || frame_begin_i ||
-      (dut_used == check_used && dut_left == check_reserve &&
-       check_left == slice_count - job_index - 1'b1 && check_used + check_reserve <= budget_ref &&
-       u_dut.u_decide_check.slice_set_q == slice_dflt_q);
-
   logic signed [SUM_W-1:0] slice_budget_ref;
+  logic signed [SUM_W-1:0] check_used_signed;
+  logic check_budget_ok;
 
   assign slice_budget_ref = $signed(budget_ref);
-  assign done_ok = (!u_dut.slice_done_q || (dut_used == check_used && $signed(
-      check_used
-  ) <= u_dut.u_decide_check.budget_q)) &&
-      (!(between || committed || u_dut.slice_done_q) || frame_begin_i ||
-       u_dut.u_decide_check.budget_q == slice_budget_ref) &&
-      (!handled || job.first_in_slice || u_dut.u_decide_check.budget_q == slice_budget_ref);
+  assign check_used_signed = $signed(check_used);
+  assign check_budget_ok = u_dut.u_decide_check.budget_q == slice_budget_ref;
+  assign done_ok = (!u_dut.slice_done_q ||
+                    (dut_used == check_used && check_used_signed <= u_dut.u_decide_check.budget_q)) &&
+      (!(between || u_dut.slice_done_q) || frame_begin_i || check_budget_ok) &&
+      (!handled || job.first_in_slice || check_budget_ok);
 
   // U + n F <= B before each decision, and U + b + (n - 1) F <= B after it
   `JV_FV_ASSERT(count_a, count_ok)
@@ -857,7 +834,6 @@ module jv_md_decide_fv
   `JV_FV_ASSERT(between_a, between_ok)
   `JV_FV_ASSERT(deciding_a, deciding_ok)
   `JV_FV_ASSERT(updated_a, updated_ok)
-  `JV_FV_ASSERT(committed_a, committed_ok)
   `JV_FV_ASSERT(slice_done_a, done_ok)
 
   // vector predictor and the candidate bits of the mb in hand
@@ -909,26 +885,26 @@ module jv_md_decide_fv
   logic sums_ok;
   logic choice_ok;
 
-  assign prev_ok = (!(updated || committed) ||
+  assign prev_ok = (!updated ||
                     (u_dut.prev_inter_q == (u_dut.type_q == MB_INTER) &&
                      u_dut.prev_mv_x_q == job.mv_x && u_dut.prev_mv_y_q == job.mv_y)) &&
       (updated || (u_dut.prev_inter_q == u_dut.u_decide_check.prev_inter_q &&
                    u_dut.u_decide_check.prev_mv_x_q == (MV_W + 2)'(u_dut.prev_mv_x_q) &&
                    u_dut.u_decide_check.prev_mv_y_q == (MV_W + 2)'(u_dut.prev_mv_y_q))) &&
-      (!((between && pos_x_q != '0) || (decided && job.mcu_x != '0)) || prev_in_range);
+      (!((between && pos_x_q != '0) || (handled && job.mcu_x != '0)) || prev_in_range);
 
   assign vector_ok = (!(handled && state >= S_CAT) || u_dut.in_range_q == in_range_ref) &&
-      (!(decided && state >= S_CAT) ||
+      (!(handled && state >= S_CAT) ||
        (u_dut.mvd_x_q == RANGE_W'(u_dut.u_decide_check.mvd_x) &&
         u_dut.mvd_y_q == RANGE_W'(u_dut.u_decide_check.mvd_y)));
 
   always_comb begin
     bits_ok = 1'b1;
-    if (decided && state >= S_BITS && state <= S_COST) begin
+    if (handled && state >= S_BITS && state <= S_COST) begin
       bits_ok = SUM_W'(u_dut.mode_bits_q) == modes_ref &&
           (!u_dut.in_range_q || SUM_W'(u_dut.vector_bits_q) == vector_ref);
     end
-    if (decided && state >= S_COST) begin
+    if (handled && state >= S_COST) begin
       for (int c = 0; c < MB_TYPES; c++) begin
         if (c != MB_INTER || u_dut.in_range_q) begin
           bits_ok = bits_ok && SUM_W'(u_dut.bits_q[c]) == bits_ref[c];
@@ -939,15 +915,15 @@ module jv_md_decide_fv
 
   always_comb begin
     sums_ok = 1'b1;
-    if (decided && state >= S_TEST) begin
+    if (handled && state >= S_TEST) begin
       for (int c = 0; c < MB_TYPES; c++) begin
         sums_ok = sums_ok && u_dut.need_q[c] == u_dut.base_q + WIDE_W'(u_dut.bits_q[c]);
       end
     end
-    if (decided && state >= S_TEST && state <= S_UPDATE) begin
+    if (handled && state >= S_TEST && state <= S_UPDATE) begin
       sums_ok = sums_ok && u_dut.forced_sum_q == u_dut.used_q + u_dut.left_q;
     end
-    if (decided && state >= S_PICK) begin
+    if (handled && state >= S_PICK) begin
       for (int c = 0; c < MB_TYPES; c++) begin
         sums_ok = sums_ok && u_dut.allowed_q[c] == (u_dut.need_q[c] <= u_dut.budget_q);
       end
@@ -958,20 +934,20 @@ module jv_md_decide_fv
   // only an allowed candidate is picked, and the fallback when nothing else is
   always_comb begin
     choice_ok = 1'b1;
-    if (decided && state == S_CHOOSE) begin
+    if (handled && state == S_CHOOSE) begin
       if (u_dut.pair_low_valid_q) begin
-        choice_ok = !u_dut.fill_q && !u_dut.forced_q && u_dut.allowed_q[u_dut.pair_low_type_q] &&
+        choice_ok = !u_dut.forced_q && u_dut.allowed_q[u_dut.pair_low_type_q] &&
             (u_dut.pair_low_type_q == MB_SKIP ||
              (u_dut.pair_low_type_q == MB_INTER && u_dut.in_range_q));
       end
       choice_ok = choice_ok && (u_dut.pair_high_type_q == MB_FALLBACK ||
-          (u_dut.pair_high_type_q == MB_INTRA && !u_dut.fill_q && !u_dut.forced_q &&
+          (u_dut.pair_high_type_q == MB_INTRA && !u_dut.forced_q &&
            u_dut.allowed_q[MB_INTRA]));
     end
     if (handled && state >= S_UPDATE) begin
       choice_ok = u_dut.chosen_bits_q == u_dut.bits_q[u_dut.type_q] &&
           (u_dut.type_q == MB_FALLBACK ||
-           (!u_dut.fill_q && !u_dut.forced_q && u_dut.allowed_q[u_dut.type_q])) &&
+           (!u_dut.forced_q && u_dut.allowed_q[u_dut.type_q])) &&
           (u_dut.type_q != MB_INTER || u_dut.in_range_q);
     end
   end
@@ -987,7 +963,7 @@ module jv_md_decide_fv
   logic update;
 
   assign commit = commit_valid && cs_commit_ready_i && commit_info.kind != MCU_ABORT;
-  assign update = state == S_UPDATE && !u_dut.fill_q;
+  assign update = state == S_UPDATE;
 
   `JV_FV_COVER(intra_c, update && u_dut.type_q == MB_INTRA && u_dut.dflt_q)
   `JV_FV_COVER(fallback_c, update && u_dut.type_q == MB_FALLBACK && !u_dut.forced_q)
@@ -1000,8 +976,5 @@ module jv_md_decide_fv
   `JV_FV_COVER(commit_c, commit && commit_info.kind == MCU_CODED && commit_info.last_in_slice)
   `JV_FV_COVER(slice_c, slice_bits_valid && slice_bits != '0)
 `endif
-
-  `undef JV_FV_COVER
-  `undef JV_FV_ASSERT
 
 endmodule

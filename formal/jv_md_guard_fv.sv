@@ -1,4 +1,5 @@
 `include "jv_assert.svh"
+`include "jv_fv.svh"
 
 module jv_md_guard_fv
   import jv_pkg::*;
@@ -545,59 +546,40 @@ module jv_md_guard_fv
     end
   end
 
-  // length look-ups answered from the tables two cycles later
-  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_valid_q;
-  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_dflt_q;
-  jv_table_e [LEN_LAT-1:0][LEN_LANES-1:0] lane_table_q;
-  logic [LEN_LAT-1:0][LEN_LANES-1:0][SYM_W-1:0] lane_symbol_q;
+  // length look-ups answered from the tables two cycles later, the side lengths left free
+  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_valid;
+  logic [LEN_LAT-1:0][LEN_LANES-1:0] lane_dflt;
+  jv_table_e [LEN_LAT-1:0][LEN_LANES-1:0] lane_table;
+  logic [LEN_LAT-1:0][LEN_LANES-1:0][SYM_W-1:0] lane_symbol;
   logic lanes_answered;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_valid_q <= '0;
-    end else begin
-      lane_valid_q <= {lane_valid_q[LEN_LAT-2:0], len_rd_valid};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lane_dflt_q   <= {lane_dflt_q[LEN_LAT-2:0], len_rd_dflt};
-    lane_table_q  <= {lane_table_q[LEN_LAT-2:0], len_rd_table};
-    lane_symbol_q <= {lane_symbol_q[LEN_LAT-2:0], len_rd_symbol};
-  end
-
-  always_comb begin
-    lanes_answered = 1'b1;
-    for (int i = 0; i < LEN_LANES; i++) begin
-      logic dflt;
-      logic chroma;
-      jv_table_e table_id;
-      logic [SYM_W-1:0] symbol;
-      dflt = lane_dflt_q[LEN_LAT-1][i];
-      table_id = lane_table_q[LEN_LAT-1][i];
-      symbol = lane_symbol_q[LEN_LAT-1][i];
-      chroma = table_id == TBL_DC_CHROMA || table_id == TBL_AC_CHROMA;
-      if (lane_valid_q[LEN_LAT-1][i]) begin
-        if ((table_id == TBL_DC_LUMA || table_id == TBL_DC_CHROMA) &&
-            symbol < SYM_W'(DC_SYMS)) begin
-          lanes_answered = lanes_answered &&
-              len_rd_len_i[i] == dc_table_i[dflt][chroma][symbol[3:0]];
-        end else if ((table_id == TBL_AC_LUMA || table_id == TBL_AC_CHROMA) &&
-                     symbol == SYM_EOB) begin
-          lanes_answered = lanes_answered && len_rd_len_i[i] == eob_table_i[dflt][chroma];
-        end else if ((table_id == TBL_AC_LUMA || table_id == TBL_AC_CHROMA) &&
-                     symbol == SYM_ZRL) begin
-          lanes_answered = lanes_answered && len_rd_len_i[i] == zrl_table_i[dflt][chroma];
-        end
-      end
-    end
-  end
+  jv_fv_lanes #(
+      .SETS       (SETS),
+      .ANSWER_SIDE(1'b0)
+  ) u_lanes (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_valid_i  (len_rd_valid),
+      .rd_dflt_i   (len_rd_dflt),
+      .rd_table_i  (len_rd_table),
+      .rd_symbol_i (len_rd_symbol),
+      .rd_len_i    (len_rd_len_i),
+      .side_table_i('0),
+      .dc_table_i  (dc_table_i),
+      .eob_table_i (eob_table_i),
+      .zrl_table_i (zrl_table_i),
+      .valid_o     (lane_valid),
+      .dflt_o      (lane_dflt),
+      .table_o     (lane_table),
+      .symbol_o    (lane_symbol),
+      .answered_o  (lanes_answered)
+  );
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < LEN_LANES; i++) begin
-      if (lane_valid_q[LEN_LAT-1][i] && lane_table_q[LEN_LAT-1][i] == TBL_SIDE &&
-          lane_symbol_q[LEN_LAT-1][i] == SIDE_TYPE_BASE + SYM_W'(MB_FALLBACK)) begin
-        type_seen_q[lane_dflt_q[LEN_LAT-1][i]] <= len_rd_len_i[i];
+      if (lane_valid[LEN_LAT-1][i] && lane_table[LEN_LAT-1][i] == TBL_SIDE &&
+          lane_symbol[LEN_LAT-1][i] == SIDE_TYPE_BASE + SYM_W'(MB_FALLBACK)) begin
+        type_seen_q[lane_dflt[LEN_LAT-1][i]] <= len_rd_len_i[i];
       end
     end
   end
@@ -692,15 +674,6 @@ module jv_md_guard_fv
       assume (frame_begin_i);
     end
   end
-
-  `define JV_FV_ASSUME(name, prop) \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`else
-  // simulation checks the assumptions as assertions, from the first edge after time zero
-  `define JV_FV_ASSUME(name, prop) \
-  /* verilator lint_off SYNCASYNCNET */ \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop)); \
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
   // jv_regs loads the shadow and the current set only at frame start
@@ -732,8 +705,6 @@ module jv_md_guard_fv
   // the deep run takes every result and commit at once, which keeps one timing per mcu
   `JV_FV_ASSUME(eager_m, res_valid_i == (open_q && !job_open_q) && cs_commit_ready_i)
 `endif
-
-  `undef JV_FV_ASSUME
 
   // outputs against the job and the current set
   logic lengths_match;

@@ -21,5 +21,6 @@ prep -top jv_md_refmap_fv
 ../rtl/jv_assert.svh
 ../rtl/jv_pkg.sv
 ../rtl/jv_md_refmap.sv
+jv_fv.svh
 jv_md_refmap_check.sv
 jv_md_refmap_fv.sv

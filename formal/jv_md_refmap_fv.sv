@@ -1,3 +1,5 @@
+`include "jv_fv.svh"
+
 module jv_md_refmap_fv
   import jv_pkg::*;
 #(
@@ -80,14 +82,6 @@ module jv_md_refmap_fv
     end
   end
 
-  // the design is read with its own checks off, so the harness keeps its own macros
-  `define JV_FV_ASSUME(name, prop) \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-  `define JV_FV_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-  `define JV_FV_COVER(name, prop) \
-  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-
   // frames of up to ROWS rows, requests inside the frame with any vector
   `JV_FV_ASSUME(rows_m, rows_i != '0 && rows_i <= MCU_W'(ROWS))
   `JV_FV_ASSUME(request_m, !chk_valid_i || chk_y_i < rows_i)
@@ -107,9 +101,5 @@ module jv_md_refmap_fv
   `JV_FV_COVER(edge_top_c, chk_valid_i && chk_mv_y_i < -16'sd64 && chk_y_i == '0)
   `JV_FV_COVER(edge_bottom_c, chk_valid_i && chk_mv_y_i > 16'sd64 && chk_y_i == rows_i - 1'b1)
   `JV_FV_COVER(begin_mark_c, begin_i && mark_i[0].valid && mark_i[1].valid && mark_i[2].valid)
-
-  `undef JV_FV_ASSUME
-  `undef JV_FV_ASSERT
-  `undef JV_FV_COVER
 
 endmodule

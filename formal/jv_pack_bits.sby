@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 16
+timeout 600
 
 [engines]
 smtbmc bitwuzla
@@ -14,4 +15,5 @@ jv_assert_formal.svh
 ../rtl/jv_assert.svh
 ../rtl/jv_pkg.sv
 ../rtl/jv_pack_bits.sv
+jv_fv.svh
 jv_pack_bits_fv.sv

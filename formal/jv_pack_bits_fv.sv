@@ -1,4 +1,5 @@
 `include "jv_assert.svh"
+`include "jv_fv.svh"
 
 module jv_pack_bits_fv
   import jv_pkg::*;
@@ -211,15 +212,6 @@ module jv_pack_bits_fv
       assume (!rst_ni);
     end
   end
-
-  `define JV_FV_ASSUME(name, prop) \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`else
-  // simulation checks the assumptions as assertions, from the first edge after time zero
-  `define JV_FV_ASSUME(name, prop) \
-  /* verilator lint_off SYNCASYNCNET */ \
-  name : assume property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop)); \
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
   `JV_FV_ASSUME(sym_hold_m, !sym_held_q || (sym_valid_i && sym_i == sym_last_q))
@@ -228,8 +220,6 @@ module jv_pack_bits_fv
   `JV_FV_ASSUME(abort_after_kill_m, !(sym_valid_i && sym_i.kind == SK_ABORT) || kill)
   `JV_FV_ASSUME(begin_idle_m,
                 !frame_begin_i || (!busy && !sym_valid_i && open_q == '0 && reports_due_q == '0))
-
-  `undef JV_FV_ASSUME
 
   // bits in equal payload bits out plus the open bits, once the pipeline is empty
   `JV_ASSERT(no_bit_lost_a,

@@ -17,7 +17,6 @@ module jv_intra
     input  logic           [      MCU_W-1:0]              mb_y_i,
     input  logic                                          mb_top_i,
     input  logic                                          mb_left_i,
-    input  logic                                          mb_run_i,
     input  logic                                          src_valid_i,
     input  logic           [PART_BEAT_W-1:0]              src_beat_i,
     input  logic           [     REC_DW-1:0]              src_data_i,
@@ -104,7 +103,7 @@ module jv_intra
         mb_left_q <= mb_left_i;
       end
       if (start) begin
-        intra_done_q <= !mb_run_i;
+        intra_done_q <= 1'b0;
       end else if (done_q) begin
         intra_done_q <= 1'b1;
       end
@@ -203,7 +202,7 @@ module jv_intra
       row_q <= '0;
     end else begin
       if (start) begin
-        engine_q <= mb_run_i ? ENG_WAIT : ENG_IDLE;
+        engine_q <= ENG_WAIT;
         block_q <= '0;
         row_q <= '0;
       end else begin
@@ -458,7 +457,7 @@ module jv_intra
   assign done_o = done_q;
 
   // checks
-  `JV_ASSERT_HS(mb_hs_a, mb_valid_i, mb_ready_o, {mb_x_i, mb_y_i, mb_top_i, mb_left_i, mb_run_i})
+  `JV_ASSERT_HS(mb_hs_a, mb_valid_i, mb_ready_o, {mb_x_i, mb_y_i, mb_top_i, mb_left_i})
   `JV_ASSERT_HS(res_hs_a, res_valid_o, res_ready_i, {res_row_o, res_tag_o})
   `JV_ASSERT_NEVER(left_column_a, start && mb_left_i && mb_x_i == '0)
   `JV_ASSERT_NEVER(column_range_a, start && mb_x_i >= MCU_W'(LINE_DEPTH))

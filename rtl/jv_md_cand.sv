@@ -39,7 +39,6 @@ module jv_md_cand
     output logic                                       busy_o,
     input  logic        [PART_BEAT_W-1:0]              out_beat_i,
     input  jv_mb_type_e                                out_type_i,
-    input  logic                                       out_fill_i,
     output logic        [     REC_DW-1:0]              out_data_o
 );
 
@@ -329,9 +328,6 @@ module jv_md_cand
     end else begin
       out_block = out_beat_i < PART_BEAT_W'(LUMA_BEATS + 4) ? BLK_W'(4) : BLK_W'(5);
       out_flat  = {16{fallback_value_q[out_block]}};
-    end
-    if (out_fill_i) begin
-      out_flat = {16{MID}};
     end
   end
 

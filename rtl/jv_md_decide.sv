@@ -25,7 +25,6 @@ module jv_md_decide
     input  logic           [  LEN_LANES-1:0][ CLEN_W-1:0]             len_rd_len_i,
     input  logic           [   BUDGET_W-1:0]                          fb_current_i,
     input  logic           [   BUDGET_W-1:0]                          fb_default_i,
-    input  logic           [ MCU_BITS_W-1:0]                          fill_bits_i,
     output logic           [            1:0][DC_SYMS-1:0][CLEN_W-1:0] dflt_dc_len_o,
     output logic           [            1:0][ CLEN_W-1:0]             dflt_eob_len_o,
     output logic           [            1:0][ CLEN_W-1:0]             dflt_zrl_len_o,
@@ -52,7 +51,6 @@ module jv_md_decide
     output logic                                                      out_valid_o,
     output logic           [PART_BEAT_W-1:0]                          out_beat_o,
     output jv_mb_type_e                                               out_type_o,
-    output logic                                                      out_fill_o,
     input  logic           [     REC_DW-1:0]                          out_data_i,
     output logic                                                      cs_wr_en_o,
     output logic                                                      cs_wr_slot_o,
@@ -121,7 +119,10 @@ module jv_md_decide
   logic side_ready;
   logic [SETS-1:0][SIDE_USED-1:0][CLEN_W-1:0] side_len_sets;
   logic [SIDE_USED-1:0][CLEN_W-1:0] side_len_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the fill cost of the default set serves no link job
   logic [MCU_BITS_W-1:0] dflt_fill_bits;
+  // verilator lint_on UNUSEDSIGNAL
   logic intra_frame_q;
   logic frame_buf_q;
   logic side_busy;
@@ -166,7 +167,6 @@ module jv_md_decide
   // the job also carries fields of the record path
   jv_job_t job_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic fill_q;
   logic dflt_q;
   logic skip_ok_q;
   logic inter_ok_q;
@@ -184,17 +184,15 @@ module jv_md_decide
   always_ff @(posedge clk_i) begin
     if (accept) begin
       job_q <= cand_job_i;
-      fill_q <= cand_job_i.kind == JOB_FILL;
       dflt_q <= cand_dflt_i;
       skip_ok_q <= cand_skip_ok_i;
       inter_ok_q <= cand_inter_ok_i;
       inter_blocks_q <= cand_inter_bits_i;
       intra_blocks_q <= cand_intra_bits_i;
-      fb_blocks_q <= cand_job_i.kind != JOB_FILL ? cand_fb_bits_i : cand_dflt_i ? dflt_fill_bits
-          : fill_bits_i;
+      fb_blocks_q <= cand_fb_bits_i;
       ssd_q <= cand_ssd_i;
       modes_q <= cand_modes_i;
-      fb_dc_q <= cand_job_i.kind == JOB_FILL ? '0 : cand_fb_dc_i;
+      fb_dc_q <= cand_fb_dc_i;
     end
   end
 
@@ -332,11 +330,10 @@ module jv_md_decide
   logic [J_W-1:0] pair_high_cost_q;
   jv_mb_type_e choice;
 
-  assign eligible[MB_SKIP] = !fill_q && !intra_frame_q && skip_ok_q && !forced_q &&
-      allowed_q[MB_SKIP];
-  assign eligible[MB_INTER] = !fill_q && !intra_frame_q && inter_ok_q && in_range_q && !forced_q &&
+  assign eligible[MB_SKIP] = !intra_frame_q && skip_ok_q && !forced_q && allowed_q[MB_SKIP];
+  assign eligible[MB_INTER] = !intra_frame_q && inter_ok_q && in_range_q && !forced_q &&
       allowed_q[MB_INTER];
-  assign eligible[MB_INTRA] = !fill_q && !forced_q && allowed_q[MB_INTRA];
+  assign eligible[MB_INTRA] = !forced_q && allowed_q[MB_INTRA];
 
   always_ff @(posedge clk_i) begin
     if (state_q == D_PICK) begin
@@ -396,7 +393,7 @@ module jv_md_decide
         prev_inter_q <= type_q == MB_INTER;
         prev_mv_x_q <= job_q.mv_x;
         prev_mv_y_q <= job_q.mv_y;
-        fallback_event_q <= type_q == MB_FALLBACK && !fill_q && (forced_q || !allowed_q[MB_INTRA]);
+        fallback_event_q <= type_q == MB_FALLBACK && (forced_q || !allowed_q[MB_INTRA]);
       end
     end
   end
@@ -431,8 +428,6 @@ module jv_md_decide
   logic slots_free;
   logic write_start;
   logic [WRITE_W-1:0] write_q;
-  logic cs_done_q;
-  logic rs_done_q;
   logic cs_slot_q;
   logic rs_slot_q;
   logic pending_q;
@@ -446,7 +441,6 @@ module jv_md_decide
   assign out_beat_o = write_q < WRITE_W'(PART_BEATS) ? PART_BEAT_W'(write_q) : '0;
   assign out_valid_o = state_q == D_WRITE && write_q < WRITE_W'(PART_BEATS);
   assign out_type_o = type_q;
-  assign out_fill_o = fill_q;
 
   logic col_valid_q;
   logic [COL_W-1:0] col_addr_q;
@@ -517,15 +511,11 @@ module jv_md_decide
   assign cm_beat_o = beat_q;
   assign cm_data_o = beat_data_q;
 
-  // commits
-  logic cs_commit;
-  logic rs_commit;
-
-  assign cs_commit = cs_commit_valid_o && cs_commit_ready_i;
-  assign rs_commit = rs_commit_valid_o && rs_commit_ready_i;
-  assign cs_commit_valid_o = state_q == D_COMMIT && !cs_done_q;
-  assign rs_commit_valid_o = state_q == D_COMMIT && !rs_done_q;
-  assign abort_commit = cs_commit && abort_q;
+  // commits, offered for one cycle without waiting for ready, because both slots were free at
+  // the claim and nothing else commits into them before this mb
+  assign cs_commit_valid_o = state_q == D_COMMIT;
+  assign rs_commit_valid_o = state_q == D_COMMIT && !abort_q;
+  assign abort_commit = state_q == D_COMMIT && abort_q;
 
   always_comb begin
     cs_commit_o = '{
@@ -545,8 +535,6 @@ module jv_md_decide
     };
     if (abort_q) begin
       cs_commit_o.kind = MCU_ABORT;
-    end else if (fill_q) begin
-      cs_commit_o.kind = MCU_FILL;
     end else if (type_q == MB_FALLBACK) begin
       cs_commit_o.kind = MCU_FALLBACK;
     end
@@ -565,8 +553,6 @@ module jv_md_decide
     if (!rst_ni) begin
       state_q   <= D_IDLE;
       write_q   <= '0;
-      cs_done_q <= 1'b0;
-      rs_done_q <= 1'b0;
       cs_slot_q <= 1'b0;
       rs_slot_q <= 1'b0;
       pending_q <= 1'b0;
@@ -577,8 +563,6 @@ module jv_md_decide
           if (accept) begin
             pending_q <= 1'b1;
             abort_q   <= cand_job_i.kind == JOB_ABORT;
-            cs_done_q <= 1'b0;
-            rs_done_q <= cand_job_i.kind == JOB_ABORT;
             if (cand_job_i.kind == JOB_ABORT) begin
               state_q <= D_WAIT;
             end else if (cand_job_i.first_in_slice) begin
@@ -614,17 +598,10 @@ module jv_md_decide
           end
         end
         D_COMMIT: begin
-          if (cs_commit) begin
-            cs_done_q <= 1'b1;
-          end
-          if (rs_commit) begin
-            rs_done_q <= 1'b1;
+          if (!abort_q) begin
             rs_slot_q <= !rs_slot_q;
           end
-          if ((cs_done_q || cs_commit) && (rs_done_q || rs_commit)) begin
-            pending_q <= 1'b0;
-            state_q   <= D_IDLE;
-          end
+          state_q <= D_IDLE;
         end
         default: state_q <= D_IDLE;
       endcase
@@ -638,7 +615,7 @@ module jv_md_decide
     if (!rst_ni) begin
       slice_done_q <= 1'b0;
     end else begin
-      slice_done_q <= cs_commit && !abort_q && job_q.last_in_slice;
+      slice_done_q <= state_q == D_COMMIT && !abort_q && job_q.last_in_slice;
     end
   end
 
@@ -649,23 +626,22 @@ module jv_md_decide
   assign idle_o = state_q == D_IDLE && !side_busy;
 
   // checks
-  `JV_ASSERT_HS(cs_commit_hs_a, cs_commit_valid_o, cs_commit_ready_i, cs_commit_o)
-  `JV_ASSERT_HS(rs_commit_hs_a, rs_commit_valid_o, rs_commit_ready_i, rs_commit_o)
+  `JV_ASSERT_NEVER(
+      commit_wait_a,
+      (cs_commit_valid_o && !cs_commit_ready_i) || (rs_commit_valid_o && !rs_commit_ready_i))
   `JV_ASSERT_HS(cand_hs_a, cand_valid_i, cand_ready_o, cand_job_i)
-  `JV_ASSERT_NEVER(fill_type_a, state_q == D_WAIT && fill_q && type_q != MB_FALLBACK)
   `JV_ASSERT_NEVER(intra_frame_a,
                    state_q == D_WAIT && intra_frame_q && (type_q == MB_SKIP || type_q == MB_INTER))
   `JV_ASSERT_NEVER(forced_type_a, state_q == D_UPDATE && forced_q && type_q != MB_FALLBACK)
-  `JV_ASSERT_NEVER(
-      guard_a,
-      state_q == D_UPDATE && !fill_q && !forced_q && !allowed_q[type_q] && type_q != MB_FALLBACK)
-  `JV_ASSERT_NEVER(budget_a,
-                   state_q == D_UPDATE && !fill_q && !forced_q && need_q[type_q] > budget_q)
+  `JV_ASSERT_NEVER(guard_a,
+                   state_q == D_UPDATE && !forced_q && !allowed_q[type_q] && type_q != MB_FALLBACK)
+  `JV_ASSERT_NEVER(budget_a, state_q == D_UPDATE && !forced_q && need_q[type_q] > budget_q)
   `JV_ASSERT_NEVER(range_a, state_q == D_UPDATE && type_q == MB_INTER && !in_range_q)
   `JV_ASSERT_NEVER(
       region_a,
       state_q == D_UPDATE && ((type_q == MB_SKIP && !skip_ok_q) || (type_q == MB_INTER && !inter_ok_q)))
   `JV_ASSERT_NEVER(drop_job_a, accept && cand_job_i.kind == JOB_DROP)
+  `JV_ASSERT_NEVER(fill_job_a, accept && cand_job_i.kind == JOB_FILL)
   `JV_ASSERT_NEVER(write_busy_a, cs_wr_en_o && !cs_free_i[cs_wr_slot_o])
   `JV_ASSERT_NEVER(
       coef_overwrite_a,

@@ -47,14 +47,12 @@ module jv_md_link
     input  logic           [            1:0][    Q_W-1:0]             qt_dc_i,
     input  logic           [   BUDGET_W-1:0]                          fb_current_i,
     input  logic           [   BUDGET_W-1:0]                          fb_default_i,
-    input  logic           [ MCU_BITS_W-1:0]                          fill_bits_i,
     output logic                                                      intra_mb_valid_o,
     input  logic                                                      intra_mb_ready_i,
     output logic           [      MCU_W-1:0]                          intra_mb_x_o,
     output logic           [      MCU_W-1:0]                          intra_mb_y_o,
     output logic                                                      intra_mb_top_o,
     output logic                                                      intra_mb_left_o,
-    output logic                                                      intra_mb_run_o,
     output logic                                                      intra_src_valid_o,
     output logic           [PART_BEAT_W-1:0]                          intra_src_beat_o,
     output logic           [     REC_DW-1:0]                          intra_src_data_o,
@@ -223,18 +221,15 @@ module jv_md_link
   assign eob_len = slice_dflt ? dflt_eob_len : eob_len_i;
   assign zrl_len = slice_dflt ? dflt_zrl_len : zrl_len_i;
 
-  // intra start, fill mbs included
+  // intra start
   logic mb_start;
-  logic intra_needed;
 
-  assign intra_needed = busy_q && job_q.kind != JOB_ABORT;
-  assign intra_mb_valid_o = intra_needed && !started_q;
+  assign intra_mb_valid_o = busy_q && mcu_q && !started_q;
   assign mb_start = intra_mb_valid_o && intra_mb_ready_i;
   assign intra_mb_x_o = job_q.mcu_x;
   assign intra_mb_y_o = job_q.mcu_y;
   assign intra_mb_top_o = job_q.mcu_y != slice_row;
   assign intra_mb_left_o = job_q.mcu_x != '0;
-  assign intra_mb_run_o = mcu_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,7 +464,6 @@ module jv_md_link
   logic out_valid;
   logic [PART_BEAT_W-1:0] out_beat;
   jv_mb_type_e out_type;
-  logic out_fill;
   logic [REC_DW-1:0] out_data;
 
   jv_md_cand u_cand (
@@ -504,7 +498,6 @@ module jv_md_link
       .busy_o         (cand_busy),
       .out_beat_i     (out_beat),
       .out_type_i     (out_type),
-      .out_fill_i     (out_fill),
       .out_data_o     (out_data)
   );
 
@@ -570,11 +563,11 @@ module jv_md_link
   // candidates complete
   logic complete;
 
-  assign complete = !mcu_q || (loaded_q == (BEAT_W + 1)'(LINK_BEATS) &&
+  assign complete = loaded_q == (BEAT_W + 1)'(LINK_BEATS) &&
       src_beat_q == (PART_BEAT_W + 1)'(PART_BEATS) && own_index_q == OWN_W'(OWN_BLOCKS) &&
       inter_blocks_q == COUNT_W'(MB_BLOCKS) && intra_blocks_q == COUNT_W'(MB_BLOCKS) &&
       fallback_blocks_q == COUNT_W'(MB_BLOCKS) && inter_rows_q == ROWS_W'(ROWS_MB) &&
-      intra_done_q && !cand_busy);
+      intra_done_q && !cand_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -611,7 +604,6 @@ module jv_md_link
       .len_rd_len_i      (len_rd_len_i),
       .fb_current_i      (fb_current_i),
       .fb_default_i      (fb_default_i),
-      .fill_bits_i       (fill_bits_i),
       .dflt_dc_len_o     (dflt_dc_len),
       .dflt_eob_len_o    (dflt_eob_len),
       .dflt_zrl_len_o    (dflt_zrl_len),
@@ -635,7 +627,6 @@ module jv_md_link
       .out_valid_o       (out_valid),
       .out_beat_o        (out_beat),
       .out_type_o        (out_type),
-      .out_fill_o        (out_fill),
       .out_data_i        (out_data),
       .cs_wr_en_o        (cs_wr_en_o),
       .cs_wr_slot_o      (cs_wr_slot_o),
@@ -687,6 +678,7 @@ module jv_md_link
   `JV_ASSERT_HS(job_hs_a, job_valid_i, job_ready_o, job_i)
   `JV_ASSERT_NEVER(lane_overlap_a, side_rd_valid != '0 && count_rd_valid != '0)
   `JV_ASSERT_NEVER(job_mode_a, take && !frame_link)
+  `JV_ASSERT_NEVER(fill_job_a, take && job_i.kind == JOB_FILL)
   `JV_ASSERT_NEVER(credit_overrun_a, credit_take && !credit_done && !credit_free)
   `JV_ASSERT_NEVER(credit_underrun_a, credit_done && credits_q == '0)
   `JV_ASSERT_NEVER(intra_rows_a, owner_q == FEED_INTRA && own_row)

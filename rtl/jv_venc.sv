@@ -140,7 +140,6 @@ module jv_venc
   logic           [      MCU_W-1:0]                intra_mb_y;
   logic                                            intra_mb_top;
   logic                                            intra_mb_left;
-  logic                                            intra_mb_run;
   logic                                            intra_src_valid;
   logic           [PART_BEAT_W-1:0]                intra_src_beat;
   logic           [     REC_DW-1:0]                intra_src_data;
@@ -409,7 +408,6 @@ module jv_venc
       .intra_mb_y_o      (intra_mb_y),
       .intra_mb_top_o    (intra_mb_top),
       .intra_mb_left_o   (intra_mb_left),
-      .intra_mb_run_o    (intra_mb_run),
       .intra_src_valid_o (intra_src_valid),
       .intra_src_beat_o  (intra_src_beat),
       .intra_src_data_o  (intra_src_data),
@@ -482,7 +480,6 @@ module jv_venc
       .mb_y_i       (intra_mb_y),
       .mb_top_i     (intra_mb_top),
       .mb_left_i    (intra_mb_left),
-      .mb_run_i     (intra_mb_run),
       .src_valid_i  (intra_src_valid),
       .src_beat_i   (intra_src_beat),
       .src_data_i   (intra_src_data),

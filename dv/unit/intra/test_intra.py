@@ -115,13 +115,12 @@ def inverse_rows(noise, residual):
 class Frame:
     """MB plans of one frame in raster order."""
 
-    def __init__(self, rng, columns, rows, slice_rows, styles, run_rate=0.85, first_column=0,
+    def __init__(self, rng, columns, rows, slice_rows, styles, first_column=0,
                  intra_commit_rate=0.5, level=None, quiet_rate=0.0):
         self.plans = []
         for y in range(rows):
             for index in range(columns):
                 x = first_column + index
-                run = rng.random() < run_rate
                 style = rng.choice(styles)
                 mb_level = rng.randrange(256) if level is None else level
                 self.plans.append({
@@ -129,11 +128,9 @@ class Frame:
                     "y": y,
                     "top": int(y % slice_rows != 0),
                     "left": int(index != 0),
-                    "run": int(run),
                     "source": make_planes(rng, style, mb_level),
                     "noise": make_noise(rng, rng.random() < quiet_rate),
-                    "send_source": run or rng.random() < 0.5,
-                    "commit_intra": run and rng.random() < intra_commit_rate,
+                    "commit_intra": rng.random() < intra_commit_rate,
                     "other": make_planes(rng, rng.choice(styles), mb_level),
                 })
 
@@ -186,7 +183,6 @@ class IntraBench:
         dut.mb_y_i.value = rng.getrandbits(10)
         dut.mb_top_i.value = rng.getrandbits(1)
         dut.mb_left_i.value = 0
-        dut.mb_run_i.value = rng.getrandbits(1)
         dut.src_valid_i.value = 0
         dut.src_beat_i.value = rng.getrandbits(5)
         dut.src_data_i.value = rng.getrandbits(REC_DW)
@@ -215,7 +211,6 @@ class IntraBench:
             dut.mb_y_i.value = plan["y"]
             dut.mb_top_i.value = plan["top"]
             dut.mb_left_i.value = plan["left"]
-            dut.mb_run_i.value = plan["run"]
 
         self.drive_src = None
         self.drive_cm = None
@@ -228,7 +223,7 @@ class IntraBench:
                 dut.src_data_i.value = mb["src_beats"][beat]
                 self.drive_src = beat
             src_finished = mb["src_next"] >= len(mb["src_beats"])
-            intra_finished = not mb["plan"]["run"] or mb["done_cycle"] is not None
+            intra_finished = mb["done_cycle"] is not None
             if src_finished and intra_finished and self.drive_src is None:
                 if mb["commit_wait"] > 0:
                     mb["commit_wait"] -= 1
@@ -255,23 +250,21 @@ class IntraBench:
     # checks
 
     def start_mb(self, plan):
-        result = None
-        if plan["run"]:
-            def inverse(block, residual):
-                return inverse_rows(plan["noise"][block], residual)
+        def inverse(block, residual):
+            return inverse_rows(plan["noise"][block], residual)
 
-            result = intra_ref.intra_mb(self.picture, plan["x"], plan["y"], bool(plan["top"]),
-                                        bool(plan["left"]), plan["source"], inverse)
-            self.ties += result["ties"]
-            self.ties_not_dc += result["ties_not_dc"]
-            for block, mode in enumerate(result["modes"]):
-                self.modes_seen[mode] += 1
-                self.expect_modes.append((block, mode))
-            for block in range(intra_ref.BLOCKS):
-                for y in range(8):
-                    self.expect_res.append((block, y, result["residual"][block][y]))
-                    self.expect_rec.append((block, y, result["recon"][block][y]))
-            self.expect_done += 1
+        result = intra_ref.intra_mb(self.picture, plan["x"], plan["y"], bool(plan["top"]),
+                                    bool(plan["left"]), plan["source"], inverse)
+        self.ties += result["ties"]
+        self.ties_not_dc += result["ties_not_dc"]
+        for block, mode in enumerate(result["modes"]):
+            self.modes_seen[mode] += 1
+            self.expect_modes.append((block, mode))
+        for block in range(intra_ref.BLOCKS):
+            for y in range(8):
+                self.expect_res.append((block, y, result["residual"][block][y]))
+                self.expect_rec.append((block, y, result["recon"][block][y]))
+        self.expect_done += 1
         if plan["commit_intra"]:
             committed = result["planes"]
         else:
@@ -279,7 +272,7 @@ class IntraBench:
         self.current = {
             "plan": plan,
             "started": self.cycle,
-            "src_beats": planes_to_beats(plan["source"]) if plan["send_source"] else [],
+            "src_beats": planes_to_beats(plan["source"]),
             "src_next": 0,
             "src_order": self.source_order(),
             "src_gap": 0.95 if self.gap and self.rng.random() < 0.2 else self.gap,
@@ -331,7 +324,7 @@ class IntraBench:
         if int(dut.res_valid_o.value):
             tag = unpack_tag(int(dut.res_tag_o.value))
             mb = self.current
-            assert mb is not None and mb["plan"]["run"], f"cycle {self.cycle}: residual row without an MB"
+            assert mb is not None, f"cycle {self.cycle}: residual row without an MB"
             block = tag["block"]
             mb["first_valid"].setdefault(block, self.cycle)
             if len(mb["res_rows"].get(block, [])) == 7:
@@ -513,7 +506,7 @@ async def test_timing(dut):
     """No stalls or gaps: chain time of every block and the engine's own cycles."""
     start_watchdog(dut.clk_i, 200_000)
     bench = await setup(dut, salt=4)
-    frame = Frame(bench.rng, 4, 3, 2, ("random",), run_rate=1.0)
+    frame = Frame(bench.rng, 4, 3, 2, ("random",))
     bench.load_frame(frame)
     await bench.run_until_idle(100_000)
     bench.check_drained()

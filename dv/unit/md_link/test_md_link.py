@@ -245,15 +245,20 @@ class Bench:
                 word = int(dut.cs_wr_col_o.value)
                 self.cs_columns[slot][(block, u)] = [signed((word >> (COEF_W * v)) & 0xFFF, COEF_W)
                                                      for v in range(8)]
-            # ready as driven now is the value that the next edge samples
-            cs_ready = int(self.rng.random() >= self.stall)
+            # ready as driven now is the value that the next edge samples. Like jv_sym, a slot
+            # commit is taken whenever the slot next in turn is free, and a dropped MB may wait
+            offered = int(dut.cs_commit_valid_o.value)
+            drop = offered and unpack(INFO_FIELDS, int(dut.cs_commit_o.value))["kind"] == MCU_DROP
+            if offered and not drop:
+                cs_ready = int(self.cs_busy[self.cs_next] == 0)
+            else:
+                cs_ready = int(self.rng.random() >= self.stall)
             dut.cs_commit_ready_i.value = cs_ready
-            if int(dut.cs_commit_valid_o.value) and cs_ready and (
-                    unpack(INFO_FIELDS, int(dut.cs_commit_o.value))["kind"] == MCU_DROP):
+            if offered and cs_ready and drop:
                 # a dropped MB has no coefficient slot
                 self.commits.append(unpack(INFO_FIELDS, int(dut.cs_commit_o.value)))
                 self.commit_cycles.append(self.cycle)
-            elif int(dut.cs_commit_valid_o.value) and cs_ready:
+            elif offered and cs_ready:
                 info = unpack(INFO_FIELDS, int(dut.cs_commit_o.value))
                 slot = info["slot"]
                 blocks = []
@@ -279,7 +284,8 @@ class Bench:
                 slot = int(dut.rs_wr_slot_o.value)
                 assert self.rs_busy[slot] == 0, "write into a reconstruction slot that is not free"
                 self.rs_beats[slot][int(dut.rs_wr_beat_o.value)] = int(dut.rs_wr_data_o.value)
-            rs_ready = int(self.rng.random() >= self.stall)
+            # like jv_recw, ready while the slot next in turn is free
+            rs_ready = int(self.rs_busy[self.rs_next] == 0)
             dut.rs_commit_ready_i.value = rs_ready
             if int(dut.rs_commit_valid_o.value) and rs_ready:
                 info = unpack(RECON_FIELDS, int(dut.rs_commit_o.value))
@@ -600,7 +606,7 @@ async def test_link_frames(dut):
 
 @cocotb.test()
 async def test_link_guard(dut):
-    """Budgets that force fallbacks and bar costly candidates, with slot and commit backpressure."""
+    """Budgets that force fallbacks and bar costly candidates, with slot backpressure."""
     run = LinkRun(dut, stall=0.3)
     await run.start()
     for spec in [
