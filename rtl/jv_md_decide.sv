@@ -438,8 +438,13 @@ module jv_md_decide
   assign cs_claim_o = write_start;
   assign ram_rd = state_q == D_WRITE && write_q < WRITE_W'(COLS);
   assign ram_rd_addr = COL_W'(write_q);
-  assign out_beat_o = write_q < WRITE_W'(PART_BEATS) ? PART_BEAT_W'(write_q) : '0;
-  assign out_valid_o = state_q == D_WRITE && write_q < WRITE_W'(PART_BEATS);
+  // the chosen reconstruction is read a cycle ahead of its beat, because its stores have a
+  // registered read
+  logic out_next;
+
+  assign out_next = state_q == D_WRITE && write_q < WRITE_W'(PART_BEATS - 1);
+  assign out_valid_o = (write_start && !abort_q) || out_next;
+  assign out_beat_o = out_next ? PART_BEAT_W'(write_q + 1'b1) : '0;
   assign out_type_o = type_q;
 
   logic col_valid_q;
@@ -463,7 +468,7 @@ module jv_md_decide
       col_addr_q <= ram_rd_addr;
     end
     if (state_q == D_WRITE && write_q < WRITE_W'(PART_BEATS)) begin
-      beat_q <= out_beat_o;
+      beat_q <= PART_BEAT_W'(write_q);
       beat_data_q <= out_data_i;
     end
   end

@@ -308,9 +308,10 @@ module jv_md_link
   always_ff @(posedge clk_i) begin
     if (src_send) begin
       intra_src_beat_o <= src_read_beat;
-      intra_src_data_o <= src_read_data;
     end
   end
+
+  assign intra_src_data_o = src_read_data;
 
   // transform input, intra first
   feed_owner_e owner_q;
@@ -372,24 +373,33 @@ module jv_md_link
     end
   end
 
+  // own rows come from the candidate stores a cycle after their read
   logic row_valid_q;
+  logic row_own_q;
   logic [7:0][RESID_W-1:0] row_data_q;
   jv_xfm_tag_t row_tag_q;
+  logic xfm_valid_q;
+  logic [7:0][RESID_W-1:0] xfm_row_q;
+  jv_xfm_tag_t xfm_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= 1'b0;
+      xfm_valid_q <= 1'b0;
     end else begin
       row_valid_q <= intra_row || own_row;
+      xfm_valid_q <= row_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (intra_row || own_row) begin
+      row_own_q <= own_row;
+    end
     if (intra_row) begin
       row_data_q <= intra_res_row_i;
       row_tag_q  <= intra_res_tag_i;
     end else if (own_row) begin
-      row_data_q <= own_data;
       row_tag_q <= '{
           block: own_block,
           chroma: own_block >= BLK_W'(LUMA_BLOCKS),
@@ -400,9 +410,16 @@ module jv_md_link
     end
   end
 
-  assign xfm_in_valid_o = row_valid_q;
-  assign xfm_in_row_o   = row_data_q;
-  assign xfm_in_tag_o   = row_tag_q;
+  always_ff @(posedge clk_i) begin
+    if (row_valid_q) begin
+      xfm_row_q <= row_own_q ? own_data : row_data_q;
+      xfm_tag_q <= row_tag_q;
+    end
+  end
+
+  assign xfm_in_valid_o = xfm_valid_q;
+  assign xfm_in_row_o   = xfm_row_q;
+  assign xfm_in_tag_o   = xfm_tag_q;
 
   // link transform output
   logic link_col;
@@ -470,13 +487,17 @@ module jv_md_link
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (take),
+      .fetch_valid_i  (read),
+      .fetch_beat_i   (read_beat_q),
       .in_valid_i     (data_valid_q),
       .in_beat_i      (data_beat_q),
       .in_data_i      (slot_rd_data_i),
+      .row_read_i     (own_row),
       .row_block_i    (own_block),
       .row_y_i        (feed_row_q),
       .row_inter_i    (own_inter),
       .row_o          (own_data),
+      .src_read_i     (src_send),
       .src_beat_i     (src_read_beat),
       .src_data_o     (src_read_data),
       .inv_valid_i    (xfm_inv_valid_i),
@@ -496,6 +517,7 @@ module jv_md_link
       .fallback_dc_o  (fallback_dc),
       .ssd_o          (ssd),
       .busy_o         (cand_busy),
+      .out_read_i     (out_valid),
       .out_beat_i     (out_beat),
       .out_type_i     (out_type),
       .out_data_o     (out_data)
