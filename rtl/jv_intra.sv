@@ -118,8 +118,11 @@ module jv_intra
   assign mb_ready_o = ready_q;
 
   // source beats
-  logic [PART_BEATS-1:0][REC_DW-1:0] source_q;
   logic [PART_BEATS-1:0] arrived_q;
+  logic fill_read;
+  logic fill_ready;
+  logic [PART_BEAT_W-1:0] fill_beat;
+  logic [REC_DW-1:0] fill_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,11 +134,19 @@ module jv_intra
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (src_valid_i) begin
-      source_q[src_beat_i] <= src_data_i;
-    end
-  end
+  jv_ram_1r1w #(
+      .DEPTH(PART_BEATS),
+      .WIDTH(REC_DW),
+      .MACRO(1'b1)
+  ) u_source (
+      .clk_i    (clk_i),
+      .wr_en_i  (src_valid_i),
+      .wr_addr_i(src_beat_i),
+      .wr_data_i(src_data_i),
+      .rd_en_i  (fill_read),
+      .rd_addr_i(fill_beat),
+      .rd_data_o(fill_data)
+  );
 
   // line buffers
   logic above_ready;
@@ -182,12 +193,11 @@ module jv_intra
 
   always_comb begin
     unique case (block_q)
-      3'd0: ready_to_load = above_ready && &arrived_q[7:0];
-      3'd1: ready_to_load = rec_done_q[0] && &arrived_q[7:0];
-      3'd2: ready_to_load = rec_done_q[0] && &arrived_q[15:8];
-      3'd3: ready_to_load = rec_done_q[1] && rec_done_q[2] && &arrived_q[15:8];
-      BLOCK_CB: ready_to_load = above_ready && &arrived_q[CR_BEAT-1:CB_BEAT];
-      default: ready_to_load = above_ready && &arrived_q[PART_BEATS-1:CR_BEAT];
+      3'd0: ready_to_load = above_ready && fill_ready;
+      3'd1: ready_to_load = rec_done_q[0] && fill_ready;
+      3'd2: ready_to_load = rec_done_q[0] && fill_ready;
+      3'd3: ready_to_load = rec_done_q[1] && rec_done_q[2] && fill_ready;
+      default: ready_to_load = above_ready && fill_ready;
     endcase
   end
 
@@ -223,12 +233,66 @@ module jv_intra
     end
   end
 
+  // source rows of the next block, read while the engine still works on the one before
+  logic [BLK_W-1:0] fill_block_q;
+  logic [ROW_Y_W:0] fill_rows_q;
+  logic [ROW_Y_W-1:0] fill_y;
+  logic fill_half;
+  logic fill_valid_q;
+  logic [ROW_Y_W-1:0] fill_y_q;
+  logic fill_half_q;
+  jv_row_t [BLOCK_ROWS-1:0] fill_source_q;
+
+  assign fill_y = fill_rows_q[ROW_Y_W-1:0];
+
+  always_comb begin
+    unique case (fill_block_q)
+      3'd0, 3'd1: fill_beat = PART_BEAT_W'(fill_y);
+      3'd2, 3'd3: fill_beat = PART_BEAT_W'(BLOCK_ROWS) + PART_BEAT_W'(fill_y);
+      BLOCK_CB: fill_beat = PART_BEAT_W'(CB_BEAT) + PART_BEAT_W'(fill_y[ROW_Y_W-1:1]);
+      default: fill_beat = PART_BEAT_W'(CR_BEAT) + PART_BEAT_W'(fill_y[ROW_Y_W-1:1]);
+    endcase
+  end
+
+  assign fill_half = fill_block_q >= BLOCK_CB ? fill_y[0] : fill_block_q[0];
+  assign fill_read = mb_state_q == MB_BUSY && fill_rows_q != (ROW_Y_W + 1)'(BLOCK_ROWS) &&
+      arrived_q[fill_beat];
+  assign fill_ready = fill_rows_q == (ROW_Y_W + 1)'(BLOCK_ROWS) && !fill_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_block_q <= '0;
+      fill_rows_q  <= (ROW_Y_W + 1)'(BLOCK_ROWS);
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= fill_read;
+      if (start) begin
+        fill_block_q <= '0;
+        fill_rows_q  <= '0;
+      end else if (load && block_q != BLOCK_CR) begin
+        fill_block_q <= block_q + 1'b1;
+        fill_rows_q  <= '0;
+      end else if (fill_read) begin
+        fill_rows_q <= fill_rows_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_read) begin
+      fill_y_q <= fill_y;
+      fill_half_q <= fill_half;
+    end
+    if (fill_valid_q) begin
+      fill_source_q[fill_y_q] <= fill_data[HALF_W*fill_half_q+:HALF_W];
+    end
+  end
+
   // neighbors, sums and source rows of the block in the engine
   jv_neighbors_t load_neighbors;
   jv_neighbors_t neighbors_q;
   logic [EDGE_SUM_W-1:0] above_sum_q;
   logic [EDGE_SUM_W-1:0] left_sum_q;
-  jv_row_t [BLOCK_ROWS-1:0] block_source;
   jv_row_t [BLOCK_ROWS-1:0] block_source_q;
   logic [PIX_W-1:0] dc;
 
@@ -247,25 +311,12 @@ module jv_intra
       .neighbors_o(load_neighbors)
   );
 
-  always_comb begin
-    for (int y = 0; y < BLOCK_ROWS; y++) begin
-      unique case (block_q)
-        3'd0: block_source[y] = source_q[y][HALF_W-1:0];
-        3'd1: block_source[y] = source_q[y][REC_DW-1:HALF_W];
-        3'd2: block_source[y] = source_q[BLOCK_ROWS+y][HALF_W-1:0];
-        3'd3: block_source[y] = source_q[BLOCK_ROWS+y][REC_DW-1:HALF_W];
-        BLOCK_CB: block_source[y] = source_q[CB_BEAT+y/2][HALF_W*(y%2)+:HALF_W];
-        default: block_source[y] = source_q[CR_BEAT+y/2][HALF_W*(y%2)+:HALF_W];
-      endcase
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (load) begin
       neighbors_q <= load_neighbors;
       above_sum_q <= edge_sum(load_neighbors.above);
       left_sum_q <= edge_sum(load_neighbors.left);
-      block_source_q <= block_source;
+      block_source_q <= fill_source_q;
     end
   end
 
@@ -464,6 +515,8 @@ module jv_intra
   `JV_ASSERT_NEVER(source_idle_a, src_valid_i && mb_state_q != MB_BUSY)
   `JV_ASSERT_NEVER(source_range_a, src_valid_i && src_beat_i >= PART_BEAT_W'(PART_BEATS))
   `JV_ASSERT_NEVER(source_twice_a, src_valid_i && arrived_q[src_beat_i])
+  `JV_ASSERT_NEVER(fill_block_a, engine_q == ENG_WAIT && fill_block_q != block_q)
+  `JV_ASSERT_NEVER(fill_load_a, load && fill_read)
   `JV_ASSERT_NEVER(commit_early_a, cm_valid_i && (mb_state_q != MB_BUSY || !intra_done_q))
   `JV_ASSERT_NEVER(start_busy_a, start && mb_state_q != MB_IDLE)
   `JV_ASSERT_NEVER(mode_state_a, sad_done && (engine_q != ENG_SAD || chroma))
