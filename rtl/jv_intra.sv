@@ -257,7 +257,7 @@ module jv_intra
   assign fill_half = fill_block_q >= BLOCK_CB ? fill_y[0] : fill_block_q[0];
   assign fill_read = mb_state_q == MB_BUSY && fill_rows_q != (ROW_Y_W + 1)'(BLOCK_ROWS) &&
       arrived_q[fill_beat];
-  assign fill_ready = fill_rows_q == (ROW_Y_W + 1)'(BLOCK_ROWS) && !fill_valid_q;
+  assign fill_ready = fill_rows_q == (ROW_Y_W + 1)'(BLOCK_ROWS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,6 +317,10 @@ module jv_intra
       above_sum_q <= edge_sum(load_neighbors.above);
       left_sum_q <= edge_sum(load_neighbors.left);
       block_source_q <= fill_source_q;
+      // a load can meet the last row as it leaves the store
+      if (fill_valid_q) begin
+        block_source_q[BLOCK_ROWS-1] <= fill_data[HALF_W*fill_half_q+:HALF_W];
+      end
     end
   end
 
