@@ -343,24 +343,40 @@ module jv_md_link
   assign own_row = own_start || owner_q == FEED_OWN;
   assign credit_take = (owner_q == FEED_NONE && intra_row) || (own_start && own_inter);
 
+  // the candidate stores read the next own row a cycle ahead, because their read is registered
+  logic [2:0] next_row;
+  logic [OWN_W-1:0] next_index;
+  logic [BLK_W-1:0] next_block;
+  logic next_inter;
+
+  assign next_row = intra_row || own_row ? feed_row_q + 1'b1 : feed_row_q;
+
+  always_comb begin
+    next_index = own_index_q;
+    if (own_row && feed_row_q == LAST_ROW) begin
+      next_index = own_index_q + 1'b1;
+    end
+    if (take) begin
+      next_index = '0;
+    end
+  end
+
+  assign next_inter = next_index >= OWN_W'(MB_BLOCKS);
+  assign next_block = next_inter ? BLK_W'(next_index - OWN_W'(MB_BLOCKS)) : BLK_W'(next_index);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_q <= FEED_NONE;
       feed_row_q <= '0;
       own_index_q <= '0;
     end else begin
+      feed_row_q  <= next_row;
+      own_index_q <= next_index;
       if (intra_row || own_row) begin
-        feed_row_q <= feed_row_q + 1'b1;
         owner_q <= intra_row ? FEED_INTRA : FEED_OWN;
         if (feed_row_q == LAST_ROW) begin
           owner_q <= FEED_NONE;
         end
-      end
-      if (own_row && feed_row_q == LAST_ROW) begin
-        own_index_q <= own_index_q + 1'b1;
-      end
-      if (take) begin
-        own_index_q <= '0;
       end
     end
   end
@@ -373,33 +389,24 @@ module jv_md_link
     end
   end
 
-  // own rows come from the candidate stores a cycle after their read
   logic row_valid_q;
-  logic row_own_q;
   logic [7:0][RESID_W-1:0] row_data_q;
   jv_xfm_tag_t row_tag_q;
-  logic xfm_valid_q;
-  logic [7:0][RESID_W-1:0] xfm_row_q;
-  jv_xfm_tag_t xfm_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= 1'b0;
-      xfm_valid_q <= 1'b0;
     end else begin
       row_valid_q <= intra_row || own_row;
-      xfm_valid_q <= row_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (intra_row || own_row) begin
-      row_own_q <= own_row;
-    end
     if (intra_row) begin
       row_data_q <= intra_res_row_i;
       row_tag_q  <= intra_res_tag_i;
     end else if (own_row) begin
+      row_data_q <= own_data;
       row_tag_q <= '{
           block: own_block,
           chroma: own_block >= BLK_W'(LUMA_BLOCKS),
@@ -410,16 +417,9 @@ module jv_md_link
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (row_valid_q) begin
-      xfm_row_q <= row_own_q ? own_data : row_data_q;
-      xfm_tag_q <= row_tag_q;
-    end
-  end
-
-  assign xfm_in_valid_o = xfm_valid_q;
-  assign xfm_in_row_o   = xfm_row_q;
-  assign xfm_in_tag_o   = xfm_tag_q;
+  assign xfm_in_valid_o = row_valid_q;
+  assign xfm_in_row_o   = row_data_q;
+  assign xfm_in_tag_o   = row_tag_q;
 
   // link transform output
   logic link_col;
@@ -492,10 +492,10 @@ module jv_md_link
       .in_valid_i     (data_valid_q),
       .in_beat_i      (data_beat_q),
       .in_data_i      (slot_rd_data_i),
-      .row_read_i     (own_row),
-      .row_block_i    (own_block),
-      .row_y_i        (feed_row_q),
-      .row_inter_i    (own_inter),
+      .row_read_i     (busy_q && mcu_q),
+      .row_block_i    (next_block),
+      .row_y_i        (next_row),
+      .row_inter_i    (next_inter),
       .row_o          (own_data),
       .src_read_i     (src_send),
       .src_beat_i     (src_read_beat),
@@ -704,6 +704,7 @@ module jv_md_link
   `JV_ASSERT_NEVER(credit_overrun_a, credit_take && !credit_done && !credit_free)
   `JV_ASSERT_NEVER(credit_underrun_a, credit_done && credits_q == '0)
   `JV_ASSERT_NEVER(intra_rows_a, owner_q == FEED_INTRA && own_row)
+  `JV_ASSERT(own_read_a, own_row |-> $past(busy_q && mcu_q))
   `JV_ASSERT(intra_tag_a,
              intra_row |-> intra_res_tag_i.cand == CAND_INTRA && intra_res_tag_i.inverse)
   `JV_ASSERT_NEVER(
