@@ -11,17 +11,16 @@ ORFS = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) 
 
 # the whole block is too large to lay out, so each unit gets its own layout, smallest first,
 # and the units past 40,000 cells are laid out by their parts (syn/config.mk, JV_PARTS)
-PNR_UNITS ?= jv_mbuf jv_recw jv_sym jv_pack
+PNR_UNITS ?= jv_mbuf jv_recw jv_sym jv_pack jv_intra
 # jv_regs_qt is laid out as its shapes of jv_ram_1r1w, each once for all its copies
 PNR_PARTS ?= jv_regs_div jv_regs_qt_rcp jv_regs_qt_qcol jv_regs_qt_q \
   jv_xfm_row jv_xfm_col jv_xfm_quant jv_xfm_dequant jv_xfm_idct_col jv_xfm_idct_row \
-  jv_intra_line jv_intra_sad \
-  jv_md_slice jv_md_bits jv_md_guard jv_md_count jv_md_decide \
+  jv_md_slice jv_md_bits jv_md_guard jv_md_count jv_md_decide jv_md_cand \
   jv_huff_tbl jv_huff_rom jv_huff_len jv_huff_build jv_huff_hist jv_huff_dht
 PNR_MODULES ?= $(PNR_UNITS) $(PNR_PARTS)
 # parts past 40,000 cells that wait for a restructure (README, known issues): not laid out,
 # and the summary fails on them as missing
-PNR_WAITING ?= jv_md_cand
+PNR_WAITING ?=
 ORFS_UNIT = $(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
   WORK_HOME=$(PNR_DIR)/$* JV_LAYOUT=$* NUM_CORES=$(NUM_CORES)
 # a layout is kept while the stamp in its folder matches the module's new synthesis, and a

@@ -4,8 +4,8 @@ export PLATFORM = asap7
 # whole, all from the same file list
 JV_UNITS = jv_regs jv_mbuf jv_md jv_xfm jv_intra jv_recw jv_sym jv_huff jv_pack
 # jv_regs_qt, jv_xfm_inverse and jv_md_link stay here for their synthesis figures, past
-# 40,000 cells, and jv_intra_pred, jv_intra_neighbors and jv_md_feed for theirs, which are
-# not laid out alone
+# 40,000 cells, and the parts of jv_intra and jv_md_feed for theirs, which are not laid out
+# alone
 JV_PARTS = jv_regs_div jv_regs_qt jv_regs_qt_q jv_regs_qt_qcol jv_regs_qt_rcp \
   jv_xfm_row jv_xfm_col jv_xfm_quant jv_xfm_inverse jv_xfm_dequant jv_xfm_idct_col \
   jv_xfm_idct_row \
