@@ -92,34 +92,36 @@ make lint elab test mutants
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit c78c051 and again, with the same figures, at 2af8987. The RTL changed after that (see the known issues) and was not synthesized whole again. The worst setup path at WC runs in jv_huff's builder, from a merge item's weight into the write data of a package RAM, and the next in jv_xfm's inverse transform. At the earlier commit ef36f89, before the reference map, the link-mode error handling and the length table in macros, the block had 594,607 cells and 53 macros with +234.3 ps at WC. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out module by module, because the synthesized design has about 557,000 cells. jv_mbuf, jv_recw, jv_sym and jv_pack are laid out whole. jv_regs, jv_xfm, jv_huff, jv_md and jv_intra are past 40,000 cells and are laid out by their parts, each below 40,000 cells, and one part, jv_md_cand, waits for a restructure (PNR_WAITING, see the known issues). A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. Two settings differ between modules: the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent, and the hold margin of jv_recw (25 instead of 10 ps), whose first layout missed hold at BC by 1.0 ps. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
+make pnr lays the block out module by module, because the synthesized design had about 557,000 cells at 2af8987. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells and are laid out by their parts, each below 40,000 cells. A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the column pass of jv_xfm is jv_xfm_row at the column widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. Two settings differ between modules: the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent, and the hold margin of jv_recw (25 instead of 10 ps), whose first layout missed hold at BC by 1.0 ps. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
+
+make pnr-<module> first runs the flow's synthesis step for the module alone. A finished layout in the module's folder is kept when its stamp matches, and otherwise the folder is removed and the module is laid out again from that synthesis. The stamp (pnr.stamp in the layout folder) holds the commit that the layout was made from and a SHA-256 of every input that the flow reads after synthesis: the synthesized netlist without its source attributes, the SDC, syn/pnr_repair.tcl, syn/pnr_check.tcl, the OpenROAD version, the value that the flow gives each variable that syn/config.mk sets for the module, and the contents of every file those values name. A change to syn/config.mk that does not reach a module keeps its layout, and a layout without a stamp is never kept. make -C syn pnr-stamp-<module> LAYOUT_SOURCE=<tree> stamps a finished layout from the source tree it was made from, and refuses a tree whose synthesis gives another netlist or SDC than the layout's own. The summary shows for each module whether its layout was run or kept, and the commit in its stamp. The stamp does not cover the flow's own scripts or the platform files other than the LEF and LIB lists.
 
 The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. jv_xfm_row was synthesized again after the transform weights moved into jv_pkg, and its netlist equals the laid-out one apart from source-location attributes.
 
 | module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps | ee8f690 |
-| jv_huff_tbl | jv_huff | 2,179 | 14 | 0 | 0 | +223.6 ps | +75.8 ps | +866.7 ps | +12.5 ps | ee8f690 |
-| jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps | ee8f690 |
+| jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps | 562db19 |
+| jv_huff_tbl | jv_huff | 2,179 | 14 | 0 | 0 | +223.6 ps | +75.8 ps | +866.7 ps | +12.5 ps | 562db19 |
+| jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps | 562db19 |
 | jv_regs_qt_qcol | jv_regs | 1,767 | 0 | 0 | 0 | +895.8 ps | +43.9 ps | +1,162.6 ps | +8.9 ps | ef36f89 |
 | jv_regs_qt_rcp | jv_regs | 4,460 | 0 | 0 | 0 | +775.1 ps | +55.2 ps | +1,123.4 ps | +9.4 ps | ef36f89 |
 | jv_huff_len | jv_huff | 4,121 | 8 | 0 | 0 | +425.6 ps | +74.7 ps | +947.1 ps | +6.6 ps | 706f5a2 |
 | jv_xfm_row | jv_xfm | 16,231 | 0 | 0 | 0 | +50.9 ps | +71.8 ps | +755.9 ps | +5.8 ps | 706f5a2 |
 | jv_recw | jv_recw | 10,342 | 2 | 0 | 0 | +289.8 ps | +97.8 ps | +557.1 ps | +17.1 ps | 2af8987 |
 | jv_huff_build | jv_huff | 26,239 | 12 | 0 | 0 | +113.6 ps | +67.7 ps | +827.9 ps | +4.2 ps | 2af8987 |
-@@LAYOUT_ROWS@@
-Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, the others from the RTL of 04f3087.
+
+Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, and jv_md_cand's from bb06bd1. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
 
 | unit | part | module and parameters | cells after synthesis | copies in the unit | laid out |
 | --- | --- | --- | --- | --- | --- |
 | jv_regs | jv_regs_div | jv_regs_div | 259 | 1 | yes |
-| jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | @@QT_Q@@ |
+| jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | not yet |
 | jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | yes |
 | jv_regs | jv_regs_qt_qcol | jv_ram_1r1w, 32 x 8 (quantization entries by column) | 1,411 | 8 | yes |
 | jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 9, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | yes |
-| jv_xfm | jv_xfm_col | jv_xfm_row, IN_W 20, OUT_W 20, SHIFT 20, META_W 11 (column pass) | 30,852 | 1 | @@XFM_COL@@ |
+| jv_xfm | jv_xfm_col | jv_xfm_row, IN_W 20, OUT_W 20, SHIFT 20, META_W 11 (column pass) | 30,852 | 1 | not yet |
 | jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
-| jv_xfm | jv_xfm_dequant | jv_xfm_dequant, META_W 11 (dequantizer of the inverse transform) | 3,750 | 1 | @@DEQUANT@@ |
+| jv_xfm | jv_xfm_dequant | jv_xfm_dequant, META_W 11 (dequantizer of the inverse transform) | 3,750 | 1 | not yet |
 | jv_xfm | jv_xfm_idct_col | jv_xfm_idct, IN_W 13, OUT_W 20, SHIFT 13, META_W 11 (inverse column pass) | 20,825 | 1 | not yet |
 | jv_xfm | jv_xfm_idct_row | jv_xfm_idct, IN_W 20, OUT_W 17, SHIFT 24, META_W 11 (inverse row pass) | 29,920 | 1 | not yet |
 | jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
@@ -128,14 +130,12 @@ Parts of the units past 40,000 cells, with their cells after synthesis alone (ma
 | jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
 | jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
 | jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros) | 2,185 | 1 | yes |
-| jv_md | jv_md_cand | jv_md_cand (candidate sample stores in flops) | 140,708 | 1 | no, waits for a restructure |
+| jv_md | jv_md_cand | jv_md_cand (candidate sample and reconstruction stores, 31 macros) | 22,832 | 1 | not yet |
 | jv_md | jv_md_decide | jv_md_decide with jv_md_frame (4 macros) | 18,078 | 1 | not yet |
-| jv_md | jv_md_count | jv_md_count with jv_md_lanes (JPEG bit counter) | 9,474 | 1 | @@COUNT@@ |
-| jv_md | jv_md_guard | jv_md_guard (rate guard) | 9,254 | 1 | @@GUARD@@ |
-| jv_md | jv_md_bits | jv_md_bits with jv_md_lanes (link candidates' bit count) | 8,386 | 1 | @@BITS@@ |
-| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap | 4,153 | 1 | @@SLICE@@ |
-| jv_intra | jv_intra_sad | jv_intra_sad | 13,714 | 1 | not yet |
-| jv_intra | jv_intra_line | jv_intra_line (1 macro) | 3,428 | 1 | not yet |
+| jv_md | jv_md_count | jv_md_count with jv_md_lanes (JPEG bit counter) | 9,474 | 1 | not yet |
+| jv_md | jv_md_guard | jv_md_guard (rate guard) | 9,254 | 1 | not yet |
+| jv_md | jv_md_bits | jv_md_bits with jv_md_lanes (link candidates' bit count) | 8,386 | 1 | not yet |
+| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap | 4,153 | 1 | not yet |
 
 Logic that sits in a unit's top, or in a module of no layout, with its cells after synthesis with the parts as black boxes:
 
@@ -149,29 +149,27 @@ Logic that sits in a unit's top, or in a module of no layout, with its cells aft
 | jv_md | mode steering, slot claim, the two job queues | 1,488 | 04f3087 |
 | jv_md_link | MB phase control, intra start, record reads, transform input, block bits and candidate totals | 2,967 | 04f3087 |
 | jv_md_feed | JPEG job feed | 508 | 04f3087 |
-| jv_intra | MB state, source beat store (24 x 128 bits), block edges, block engine, neighbor, sum and source row registers, mode decision, residual, inverse and reconstruction rows | 20,827 | 04f3087 |
-| jv_intra_pred, jv_intra_neighbors | the predictors and neighbor selection, two copies each, combinational | 4,932 | 04f3087 |
 
-The cell counts of the layouts are the logic cells of the routed layout, buffers included, without fill, tap and antenna cells. jv_md's and jv_intra's figures of the parts table include the uncommitted removal of the link fill path as it stood then, which changes a few hundred cells.
+The cell counts of the layouts are the logic cells of the routed layout, buffers included, without fill, tap and antenna cells.
 
 ## Known issues
 
 - Recovery is not built: loss reports are only counted, and there is no row invalidation from loss reports with its dilation, no intra-refresh band and no return to the default set after a lost header. The reference map and the region checks are built for the link-mode errors.
 - After a parity error on MB data, the first slice that uses the default set depends on the timing of the pipeline, as the specification allows. The test top_link_err: ParityMbData requires the switch by the first slice that starts at least 8 MBs after the failing look-up, a bound taken from the depth of the pipeline rather than from the specification.
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
-- make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. The guard tasks have no timeout of their own. make formal as a whole was not run on the final commit; each proof was run alone with the commands of the Makefile.
-- make coverage misses twelve points after exclusions, one line and eleven branches. jv_md's link path still handles fill jobs (jv_md_decide lines 193, 197 and 548, jv_md_cand line 333, and the start of jv_intra without its engine, jv_intra line 206), which jv_mbuf no longer issues in link frames, where an assertion forbids them. That logic is unreachable in the block and waits for removal together with the decision proof's fill cases. The waits of jv_md_decide's commit state (lines 617 and 624) were never taken, a header-only record that ends a link slice (jv_mbuf line 284) is not tested, the wrap of the table-set identifier from 255 to 1 needs 255 builds (about 4.4 million cycles), and the saturation of a histogram count at 2^24 - 1 needs a full 4:4:4 frame of one repeated symbol. The suites top_corner and the long suite are not part of the coverage figure.
-- jv_mbuf, jv_sym, jv_pack and jv_md were laid out at the JPEG-only commit ee8f690, and the link mode and its error handling have changed them since. They are not laid out at the current RTL.
-- make pnr does not pass as a whole. These modules are not laid out yet: jv_regs_qt_q, jv_xfm_col, jv_xfm_quant, jv_huff_build, jv_huff_hist, jv_huff_dht, jv_recw and jv_intra, besides the four units above at their current RTL. The summary fails on each of them as missing.
+- make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. make formal passed as a whole at 56a7961 in about 73 minutes (the guard's prove task 36 minutes, its check task 15), every task with a timeout. jv_md_decide changed after that commit, and its proof and cover tasks were run again alone at bb06bd1.
+- The coverage figure is from c78c051. make coverage was not run after the link fill path, the commit waits of jv_md_decide and the flop stores of jv_md_cand and jv_intra were removed, so the figure still counts the dead points that are gone now. A header-only record among the rest of an ended link slice (jv_mbuf line 284 at c78c051) is tested since in top_link and top_link_err, and the wrap of the table-set identifier and the saturation of a histogram count run in huff_sets, which is not among the coverage suites. The suites top_corner and the long suite are not part of the coverage figure either.
+- jv_mbuf, jv_sym and jv_pack were laid out at the JPEG-only commit ee8f690, and jv_md whole. The link mode has changed them since, and jv_md is now laid out by its parts. Their layouts at the current RTL are not finished.
+- make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_regs_qt_q, jv_xfm_col, jv_xfm_quant, jv_xfm_dequant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_huff_tbl, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard, jv_md_bits and jv_md_slice. The summary fails on each of them as missing.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
-- jv_recw's first layout at c78c051 (9,190 cells, 2 macros) routed with no violation and met setup at both corners (+324.9 ps at WC, +572.9 ps at BC) and hold at WC (+68.7 ps), but missed hold at BC by 1.0 ps. Its hold margin is raised from 10 to 25 ps in syn/config.mk for the second attempt.
-- jv_intra has 40,931 cells after synthesis alone, past the 40,000-cell limit for one layout. Its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes, in the first iteration at 80 percent with 9,134 violations and 13.9 GB of memory, to free memory for the other runs. It waits to be laid out by its parts.
+- jv_intra had 41,149 cells after synthesis alone, past the 40,000-cell limit, and its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes with 9,134 violations and 13.9 GB of memory. Its source beats now sit in a macro, which leaves 29,444 cells, and it is laid out whole. jv_md_cand held its sample and reconstruction stores in flops with several read ports each (140,708 cells) and now holds them in 31 macros (22,832 cells). Neither is laid out yet at this RTL.
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
-- jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent.
+- jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent at 562db19. Its RTL has changed since (the default flag of each look-up), its synthesized netlist now differs from the laid-out one, and it waits for its next layout.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
-- make synth and make gatesim were run at 2af8987. The later changes to jv_md_count and jv_md_bits (jv_md_lanes), jv_pack's header writers, jv_mbuf's early-end flag and the link path of jv_md and jv_intra were not synthesized or simulated at gate level. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 3 cycles per second in Icarus.
-- Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing.
+- make synth and make gatesim were run at 2af8987. The later changes to jv_md_count and jv_md_bits (jv_md_lanes), jv_pack's header writers, jv_mbuf's early-end flag, the link path of jv_md and jv_intra without its fill handling, and the stores of jv_md_cand and jv_intra in macros were not synthesized whole or simulated at gate level. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 3 cycles per second in Icarus.
+- Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing. M027's line in jv_intra is gone with the source store's move into a macro, so the row left the table and M031 was drawn from jv_intra in its place, as the control row of a draw of two.
 - Three backdoor tests of the RAM wrappers are skipped in the ASAP7 macro builds, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
 - After a parity error, SLICE_BITS and the counts of later record events of the aborted frame depend on pipeline timing, as the specification allows.
+- jv_md_frame still computes the fill cost of the default set, which no link job uses since the link mode has no fill MBs, and jv_md_decide leaves that output unconnected under a lint waiver.
