@@ -546,10 +546,10 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
      - in, out
      - logic
      - start of an MB, ready once the previous MB's commit is written
-   * - mb_x_i, mb_y_i, mb_top_i, mb_left_i, mb_run_i
+   * - mb_x_i, mb_y_i, mb_top_i, mb_left_i
      - in
-     - [MCU_W-1:0], [MCU_W-1:0], logic, logic, logic
-     - MB position, availability of the MB above (not the first row of its slice) and to the left (column above 0), and whether to run the intra candidate (clear for a fill MB)
+     - [MCU_W-1:0], [MCU_W-1:0], logic, logic
+     - MB position, and availability of the MB above (not the first row of its slice) and to the left (column above 0)
    * - src_valid_i, src_beat_i, src_data_i
      - in
      - logic, [4:0], [127:0]
@@ -579,9 +579,9 @@ The link mode adds jv_intra and jv_recw and widens jv_xfm, jv_md, jv_sym, jv_pac
      - logic, [4:0], [127:0]
      - the chosen reconstruction of the MB in record layout, 24 beats in order, for every MB that was started, one per cycle at most
 
-jv_intra keeps the bottom luma, Cb and Cr rows of every MB column in a top line buffer of 256 words of 256 bits in jv_ram_1p, read when an MB starts and written after its commit. The right column of the last committed MB, the corner sample above and to the left, the source of the open MB and the edges of its reconstructed blocks are held in flops. The corner is copied from the previous MB's line-buffer word when an MB starts, because the commit of the MB to the left has already replaced that word. An MB with mb_left_i set must directly follow the MB to its left, and mb_x_i must be below 256.
+jv_intra keeps the bottom luma, Cb and Cr rows of every MB column in a top line buffer of 256 words of 256 bits in jv_ram_1p, read when an MB starts and written after its commit. The source beats of the open MB are held in a jv_ram_1r1w of 24 words, and the next block's eight source rows are read from it into a row buffer while the block before is worked on. The right column of the last committed MB, the corner sample above and to the left and the edges of the open MB's reconstructed blocks are held in flops. The corner is copied from the previous MB's line-buffer word when an MB starts, because the commit of the MB to the left has already replaced that word. An MB with mb_left_i set must directly follow the MB to its left, and mb_x_i must be below 256.
 
-A block is predicted once its source beats have arrived, the blocks it depends on are reconstructed and the previous block's residual rows have all been presented, so the residual rows of Y2 can follow those of Y1 before Y1 is reconstructed. With res_ready_i high, the first residual row of a luma block is then presented 9 cycles after the last reconstructed row that it needs has appeared on rec_*, and that of a chroma block 2 cycles after the previous block's last residual row has first been presented. mode_valid_o is high for one cycle, at least one cycle before the first residual row of its block. Each inverse row taken gives its reconstructed row on rec_* exactly two cycles later, without backpressure, and done_o is high in the cycle after the Cr block's last reconstructed row. Source beats may arrive in any order between the start and the commit, each once, and are ignored when mb_run_i is clear. Commit beats may arrive from the cycle after done_o, or after the start when mb_run_i is clear. mb_ready_o rises three cycles after the commit's last beat, once the line buffer has been written, and is low during reset.
+A block is predicted once its source beats have arrived, the blocks it depends on are reconstructed and the previous block's residual rows have all been presented, so the residual rows of Y2 can follow those of Y1 before Y1 is reconstructed. With res_ready_i high, the first residual row of a luma block is then presented 9 cycles after the last reconstructed row that it needs has appeared on rec_*, and that of a chroma block 2 cycles after the previous block's last residual row has first been presented. mode_valid_o is high for one cycle, at least one cycle before the first residual row of its block. Each inverse row taken gives its reconstructed row on rec_* exactly two cycles later, without backpressure, and done_o is high in the cycle after the Cr block's last reconstructed row. Source beats may arrive in any order between the start and the commit, each once. Because the first block's rows are read from the source store, its prediction can start one cycle after its last source beat at the earliest. Commit beats may arrive from the cycle after done_o. mb_ready_o rises three cycles after the commit's last beat, once the line buffer has been written, and is low during reset.
 
 .. list-table:: jv_recw
    :header-rows: 1
@@ -669,9 +669,9 @@ jv_recw keeps both slots in one jv_ram_1r1w of 48 words, slot 1 from word 24. A 
      - jv_rows_t
      - rows marked pending invalid by jv_recw and by jv_pack
 
-In a link frame jv_md takes one job at a time. It reads the job's 72 sample beats into its own buffers, one beat per cycle, and frees the record slot after the last one. It starts jv_intra for every MB and fill job, with mb_run_i clear for a fill job, and streams it the 24 source beats once jv_intra has taken the start. The transform input serves the intra candidate's residual rows first. Between them jv_md sends the six fallback blocks (the level-shifted source, tag.cand CAND_FALLBACK) and the six inter blocks (the residual against the record's prediction, tag.cand CAND_INTER with tag.inverse set), each block as eight consecutive rows. At most four inter or intra blocks are in the transform or in jv_md's bit counter at once, and jv_md holds intra res_ready_i low while that limit is reached.
+In a link frame jv_md takes one job at a time. It reads the job's 72 sample beats into its candidate stores, one beat per cycle, and frees the record slot after the last one. The stores are jv_ram_1r1w macros, with one copy of the source for each of its readers, and every read is issued a cycle ahead of its use. It starts jv_intra for every MB and streams it the 24 source beats once jv_intra has taken the start. The transform input serves the intra candidate's residual rows first. Between them jv_md sends the six fallback blocks (the level-shifted source, tag.cand CAND_FALLBACK) and the six inter blocks (the residual against the record's prediction, tag.cand CAND_INTER with tag.inverse set), each block as eight consecutive rows. At most four inter or intra blocks are in the transform or in jv_md's bit counter at once, and jv_md holds intra res_ready_i low while that limit is reached.
 
-After its decision jv_md waits until the next coefficient slot and the next reconstruction slot are free, and then writes both and sends the reconstruction to jv_intra. It writes all 48 columns of every MB, zeros for a skip MB and q(0) alone in the DC column of a fallback or fill MB, and the 24 reconstruction beats in order, the same beats on rs_wr_* and intra_cm_*. It then offers cs_commit and rs_commit together. The next job is taken as soon as these writes have begun, and its decision waits until both commits have been accepted. A JOB_ABORT is committed as MCU_ABORT and takes a coefficient slot without writing it. The link path reads code lengths through the length lanes once, right after the verdict of an accepted link frame, and takes no job before that read is complete. It reads the side table of the current set and of the default set, and the DC tables, EOB and ZRL of the default set, 68 lengths in 17 steps.
+After its decision jv_md waits until the next coefficient slot and the next reconstruction slot are free, and then writes both and sends the reconstruction to jv_intra. It writes all 48 columns of every MB, zeros for a skip MB and q(0) alone in the DC column of a fallback MB, and the 24 reconstruction beats in order, the same beats on rs_wr_* and intra_cm_*. It then offers cs_commit and rs_commit together for one cycle. Both are accepted in that cycle, because both slots were free when the writes began and nothing else commits into them, and an assertion checks that the ready inputs are high whenever a commit is offered. The next job is taken as soon as these writes have begun. A JOB_ABORT is committed as MCU_ABORT and takes a coefficient slot without writing it. The link path reads code lengths through the length lanes once, right after the verdict of an accepted link frame, and takes no job before that read is complete. It reads the side table of the current set and of the default set, and the DC tables, EOB and ZRL of the default set, 68 lengths in 17 steps.
 
 A JOB_DROP passes jv_md without a slot read, a transform, an intra start, a bit count, a guard update or a reconstruction write. It is taken once the MB before it has been committed and is offered at once as an MCU_DROP commit with the job's position flags and mcu_y, and no coefficient slot. Drops pass at one per cycle while cs_commit_ready_i is high, and the next MB job waits until the last drop has been committed. When the last position of a slice that contains a drop passes, jv_md marks the slice's rows, from the row of its first job to the row of its last, pending invalid. The SLICE_BITS of such a slice is the sum of b over its MBs before the first drop, and 0 for a slice that is all dropped.
 
