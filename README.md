@@ -69,9 +69,9 @@ make lint elab test mutants
 | last record of a slice to its TLAST, worst case | at most 1,200 cycles | 764 cycles | test (top_regs: SliceLatency) |
 | 4:2:0 cycles per MCU, smooth, random and all-nonzero content | none in JPEG mode | 77, 328, 394 | test (top_regs: Throughput) |
 | full 4096x2176 4:2:0 frame, cycles per MCU | none in JPEG mode | 66 | test-long |
-| link cycles per MB over a 256x96 frame, no backpressure: intra frame, predicted frame, predicted frame with the table build | at most 450 | 263.2, 263.8, 441.9 | test (top_link: CyclesPerMb) |
-| link cycles per MB over a 1920x1080 frame, no backpressure: intra frame, predicted frame | at most 450 | 259.7, 259.1 | test-long (top_link_full_frame) |
-| last record of a link slice to its TLAST, worst case | at most 1,200 cycles | 751 cycles | test (top_link: LinkSliceLatency) |
+| link cycles per MB over a 256x96 frame, no backpressure: intra frame, predicted frame, predicted frame with the table build | at most 450 | 264.2, 264.8, 442.9 | test (top_link: CyclesPerMb) |
+| link cycles per MB over a 1920x1080 frame, no backpressure: intra frame, predicted frame | at most 450 | 259.7, 259.1 (at 79fd29a, before the candidate stores moved into macros, which added one cycle per MB on the small frames) | test-long (top_link_full_frame) |
+| last record of a link slice to its TLAST, worst case | at most 1,200 cycles | 752 cycles | test (top_link: LinkSliceLatency) |
 | link decision, commit to commit per MB, with the real transform and intra chain | none | 270.2 cycles | test (md_link) |
 | intra chain, first residual row to last reconstructed row of a luma block, with a 35-cycle transform stand-in | at most 64 cycles | 51 cycles | test (intra) |
 | inverse transform, last quantized column to first inverse row | none | 9 cycles | test (xfm) |
@@ -96,7 +96,7 @@ make pnr lays the block out module by module, because the synthesized design had
 
 make pnr-<module> first runs the flow's synthesis step for the module alone. A finished layout in the module's folder is kept when its stamp matches, and otherwise the folder is removed and the module is laid out again from that synthesis. The stamp (pnr.stamp in the layout folder) holds the commit that the layout was made from and a SHA-256 of every input that the flow reads after synthesis: the synthesized netlist without its source attributes, the SDC, syn/pnr_repair.tcl, syn/pnr_check.tcl, the OpenROAD version, the value that the flow gives each variable that syn/config.mk sets for the module, and the contents of every file those values name. A change to syn/config.mk that does not reach a module keeps its layout, and a layout without a stamp is never kept. make -C syn pnr-stamp-<module> LAYOUT_SOURCE=<tree> stamps a finished layout from the source tree it was made from, and refuses a tree whose synthesis gives another netlist or SDC than the layout's own. The summary shows for each module whether its layout was run or kept, and the commit in its stamp. The stamp does not cover the flow's own scripts or the platform files other than the LEF and LIB lists.
 
-The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. jv_xfm_row was synthesized again after the transform weights moved into jv_pkg, and its netlist equals the laid-out one apart from source-location attributes.
+The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. Each layout carries a stamp made from the tree it was laid out from. make pnr's check before a layout was run for each of them on the current RTL of the module, and every layout of the table but jv_huff_tbl's is kept, because the module's netlist and flow inputs are unchanged.
 
 | module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -109,13 +109,14 @@ The figures below are slack on extracted parasitics, each at the commit of main 
 | jv_xfm_row | jv_xfm | 16,231 | 0 | 0 | 0 | +50.9 ps | +71.8 ps | +755.9 ps | +5.8 ps | 706f5a2 |
 | jv_recw | jv_recw | 10,342 | 2 | 0 | 0 | +289.8 ps | +97.8 ps | +557.1 ps | +17.1 ps | 2af8987 |
 | jv_huff_build | jv_huff | 26,239 | 12 | 0 | 0 | +113.6 ps | +67.7 ps | +827.9 ps | +4.2 ps | 2af8987 |
+| jv_regs_qt_q | jv_regs | 12,903 | 0 | 0 | 0 | +478.6 ps | +69.9 ps | +977.2 ps | +8.7 ps | 2af8987 |
 
 Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, and jv_md_cand's from bb06bd1. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
 
 | unit | part | module and parameters | cells after synthesis | copies in the unit | laid out |
 | --- | --- | --- | --- | --- | --- |
 | jv_regs | jv_regs_div | jv_regs_div | 259 | 1 | yes |
-| jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | not yet |
+| jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | yes |
 | jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | yes |
 | jv_regs | jv_regs_qt_qcol | jv_ram_1r1w, 32 x 8 (quantization entries by column) | 1,411 | 8 | yes |
 | jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 9, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | yes |
@@ -126,7 +127,7 @@ Parts of the units past 40,000 cells, with their cells after synthesis alone (ma
 | jv_xfm | jv_xfm_idct_row | jv_xfm_idct, IN_W 20, OUT_W 17, SHIFT 24, META_W 11 (inverse row pass) | 29,920 | 1 | not yet |
 | jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
 | jv_huff | jv_huff_build | jv_huff_build (builder, 12 macros) | 19,929 | 1 | yes |
-| jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | yes, at 20 percent utilization (second attempt) |
+| jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | at an earlier RTL, at 20 percent utilization (second attempt) |
 | jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
 | jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
 | jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros) | 2,185 | 1 | yes |
@@ -160,7 +161,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. make formal passed as a whole at 56a7961 in about 73 minutes (the guard's prove task 36 minutes, its check task 15), every task with a timeout. jv_md_decide changed after that commit, and its proof and cover tasks were run again alone at bb06bd1.
 - The coverage figure is from c78c051. make coverage was not run after the link fill path, the commit waits of jv_md_decide and the flop stores of jv_md_cand and jv_intra were removed, so the figure still counts the dead points that are gone now. A header-only record among the rest of an ended link slice (jv_mbuf line 284 at c78c051) is tested since in top_link and top_link_err, and the wrap of the table-set identifier and the saturation of a histogram count run in huff_sets, which is not among the coverage suites. The suites top_corner and the long suite are not part of the coverage figure either.
 - jv_mbuf, jv_sym and jv_pack were laid out at the JPEG-only commit ee8f690, and jv_md whole. The link mode has changed them since, and jv_md is now laid out by its parts. Their layouts at the current RTL are not finished.
-- make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_regs_qt_q, jv_xfm_col, jv_xfm_quant, jv_xfm_dequant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_huff_tbl, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard, jv_md_bits and jv_md_slice. The summary fails on each of them as missing.
+- make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col, jv_xfm_quant, jv_xfm_dequant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_huff_tbl, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard, jv_md_bits and jv_md_slice. The summary fails on each of them as missing.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
 - jv_intra had 41,149 cells after synthesis alone, past the 40,000-cell limit, and its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes with 9,134 violations and 13.9 GB of memory. Its source beats now sit in a macro, which leaves 29,444 cells, and it is laid out whole. jv_md_cand held its sample and reconstruction stores in flops with several read ports each (140,708 cells) and now holds them in 31 macros (22,832 cells). Neither is laid out yet at this RTL.
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
