@@ -111,6 +111,7 @@ The figures below are slack on extracted parasitics, each at the commit of main 
 | jv_huff_build | jv_huff | 26,239 | 12 | 0 | 0 | +113.6 ps | +67.7 ps | +827.9 ps | +4.2 ps | 2af8987 |
 | jv_regs_qt_q | jv_regs | 12,903 | 0 | 0 | 0 | +478.6 ps | +69.9 ps | +977.2 ps | +8.7 ps | 2af8987 |
 | jv_xfm_col | jv_xfm | 32,914 | 0 | 0 | 0 | -274.5 ps (fails) | +62.9 ps | +597.8 ps | +5.8 ps | 2af8987 |
+| jv_md_slice | jv_md | 5,201 | 0 | 0 | 0 | +501.0 ps | +54.3 ps | +655.7 ps | +5.6 ps | bb06bd1 |
 
 Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, and jv_md_cand's from bb06bd1. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
 
@@ -137,7 +138,7 @@ Parts of the units past 40,000 cells, with their cells after synthesis alone (ma
 | jv_md | jv_md_count | jv_md_count with jv_md_lanes (JPEG bit counter) | 9,474 | 1 | not yet |
 | jv_md | jv_md_guard | jv_md_guard (rate guard) | 9,254 | 1 | not yet |
 | jv_md | jv_md_bits | jv_md_bits with jv_md_lanes (link candidates' bit count) | 8,386 | 1 | not yet |
-| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap | 4,153 | 1 | not yet |
+| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap | 4,153 | 1 | yes |
 
 Logic that sits in a unit's top, or in a module of no layout, with its cells after synthesis with the parts as black boxes:
 
@@ -162,7 +163,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. make formal passed as a whole at 56a7961 in about 73 minutes (the guard's prove task 36 minutes, its check task 15), every task with a timeout. jv_md_decide changed after that commit, and its proof and cover tasks were run again alone at bb06bd1.
 - The coverage figure is from c78c051. make coverage was not run after the link fill path, the commit waits of jv_md_decide and the flop stores of jv_md_cand and jv_intra were removed, so the figure still counts the dead points that are gone now. A header-only record among the rest of an ended link slice (jv_mbuf line 284 at c78c051) is tested since in top_link and top_link_err, and the wrap of the table-set identifier and the saturation of a histogram count run in huff_sets, which is not among the coverage suites. The suites top_corner and the long suite are not part of the coverage figure either.
 - jv_mbuf, jv_sym and jv_pack were laid out at the JPEG-only commit ee8f690, and jv_md whole. The link mode has changed them since, and jv_md is now laid out by its parts. Their layouts at the current RTL are not finished.
-- make pnr does not pass as a whole. jv_xfm_col fails setup (below). These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_quant, jv_xfm_dequant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_huff_tbl, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard, jv_md_bits and jv_md_slice. The summary fails on each of them as missing.
+- make pnr does not pass as a whole. jv_xfm_col fails setup (below). These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_quant, jv_xfm_dequant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_huff_tbl, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard and jv_md_bits. The summary fails on each of them as missing.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
 - jv_intra had 41,149 cells after synthesis alone, past the 40,000-cell limit, and its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes with 9,134 violations and 13.9 GB of memory. Its source beats now sit in a macro, which leaves 29,444 cells, and it is laid out whole. jv_md_cand held its sample and reconstruction stores in flops with several read ports each (140,708 cells) and now holds them in 31 macros (22,832 cells). Neither is laid out yet at this RTL.
 - jv_xfm_col's first layout at 2af8987 (32,914 cells) routed with no violation and met hold at both corners and setup at BC, but missed setup at WC by 274.5 ps. The worst path runs from the last register of the column pass (odd_pair_q) through the final sum, rounding and shift, a carry chain of MAJ cells, to data_o, which has 30 percent of the cycle as its output budget (1,682.6 ps arrival against 1,408.1 ps required). The row pass, the same module at IN_W 9, meets it with +50.9 ps. jv_xfm_row's output needs a register or a faster final adder at the column widths, which adds a cycle to the transform's latency.
