@@ -1,7 +1,7 @@
 Joist-VENC interface
 ====================
 
-jv_venc takes MCU and macroblock records on a 128-bit AXI4-Stream input, codes them as baseline JPEG or in the link mode and sends the result as one 64-bit AXI4-Stream packet per frame header and per slice. Software controls it through APB4 registers and two quantization banks. In the link mode an AXI4 write master stores the reconstructed reference frame. A loss-report input is present for the recovery of the link mode, which this release does not contain. Everything runs on one clock. How the bitstream contents are computed is given in "Joist-VENC specification", and this manual gives what is seen at the ports and registers.
+jv_venc takes MCU and macroblock records on a 128-bit AXI4-Stream input, codes them as baseline JPEG or in the link mode and sends the result as one 64-bit AXI4-Stream packet per frame header and per slice. Software controls it through APB4 registers and two quantization banks. In the link mode an AXI4 write master stores the reconstructed reference frame. A loss-report input takes the receiver's reports of lost packets, from which the link mode recovers. Everything runs on one clock. How the bitstream contents are computed is given in "Joist-VENC specification", and this manual gives what is seen at the ports and registers.
 
 Ports
 -----
@@ -226,7 +226,7 @@ Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A v
    * - loss_ready_o
      - out
      - 1
-     - report accepted when both are high, high once reset has ended
+     - report accepted when both are high, high once reset has ended while the report queue has room
    * - loss_frame_i
      - in
      - 16
@@ -240,7 +240,12 @@ Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A v
      - 1
      - the frame-header packet was lost
 
-The write master is used by link frames only, as given in section "Reference writes". A loss report is accepted in every cycle once reset has ended, and it is counted in CNT_LOSS and flagged in EVENT.LOSS. It has no other effect in this release, whatever frame and slice it names.
+The write master is used by link frames only, as given in section "Reference writes". Loss reports are described in section "Loss reports".
+
+Loss reports
+------------
+
+A loss report names the frame number and slice index of a slice packet that the receiver lost, or with ``loss_header_i`` high the frame number of a lost frame-header packet, whose slice index is then ignored. Every accepted report raises EVENT.LOSS and counts in CNT_LOSS at the edge that transfers it. Reports wait in a queue of four entries, and ``loss_ready_o`` is low while the queue is full. The block takes one report at a time and applies it within 16 cycles, as given in "Joist-VENC specification", section "Recovery", which also gives every outcome and its order against frame starts. STATUS.LOSS_BUSY is 1 from the edge that transfers a report until the edge at which the last report in the queue has been applied.
 
 Reset
 -----
@@ -586,7 +591,7 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
      - RW
      - 0x00000000
      - offset of the chroma plane from the buffer base in bytes, shadowed
-   * - 0x040 to 0x06C
+   * - 0x040 to 0x074
      - CNT_*
      - WC
      - 0x00000000
@@ -616,6 +621,11 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
      - RO
      - 0x00000000
      - fallback bound F in bits that the check of the frame started last used
+   * - 0x094
+     - REFRESH_POS
+     - RO
+     - 0x00000000
+     - refresh band of the last accepted link frame
    * - 0x400 to 0x7FC
      - QT
      - RW
@@ -704,7 +714,23 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
    * - STATUS
      - 7
      - INTRA_REQ
-     - an intra frame is requested, from reset and from a link frame ended by a parity error, until a link frame is accepted and coded as an intra frame
+     - an intra frame is requested, from reset, from a link frame ended by a parity error and from the loss reports that raise EVENT.LOSS_INTRA, until a link frame is accepted and coded as an intra frame
+   * - STATUS
+     - 8
+     - LOST_HDR
+     - the lost-header rule is in force, and link slices started now use the default set
+   * - STATUS
+     - 9
+     - LOSS_BUSY
+     - a loss report waits in the queue or is being widened
+   * - REFRESH_POS
+     - 7:0
+     - FIRST
+     - first MB column p of the band
+   * - REFRESH_POS
+     - 8
+     - BAND
+     - the frame had a band of REFRESH.COLUMNS > 0 columns, being neither an intra frame nor a frame with REFRESH.COLUMNS = 0
    * - REF_STRIDE
      - 31:8
      - STRIDE
@@ -767,8 +793,14 @@ Events and interrupt
    * - 11
      - AXI_ERR
      - a write response other than OKAY was accepted
+   * - 12
+     - LOSS_ERR
+     - a loss report named a frame not yet started, a JPEG or rejected frame, or a slice past its frame
+   * - 13
+     - LOSS_INTRA
+     - a loss report raised the intra request
 
-An EVENT bit and its counter change at the same edge, and the counter counts one per cycle in which the event occurs. LOSS and AXI_ERR are set at the edge that transfers the report or response. SHORT_REC and LONG_REC found at a sample beat are set one edge after the edge that accepts that beat. FRAME_DONE is set two edges after the edge that transfers the frame's last beat, or for a link frame after the later of that edge and the edge that accepts the frame's last write response, at the same edge at which STATUS.FRAME_OPEN falls. REJECT is set at the edge at which STATUS.FRAME_OPEN falls for the rejected frame, and BUILD_DONE at the edge at which STATUS.BUILD_BUSY falls. The other events arise inside the block, and their timing at the ports is not specified. ``irq_o`` follows EVENT and IRQ_EN one edge later.
+An EVENT bit and its counter change at the same edge, and the counter counts one per cycle in which the event occurs. LOSS and AXI_ERR are set at the edge that transfers the report or response. SHORT_REC and LONG_REC found at a sample beat are set one edge after the edge that accepts that beat. FRAME_DONE is set two edges after the edge that transfers the frame's last beat, or for a link frame after the later of that edge and the edge that accepts the frame's last write response, at the same edge at which STATUS.FRAME_OPEN falls. REJECT is set at the edge at which STATUS.FRAME_OPEN falls for the rejected frame, and BUILD_DONE at the edge at which STATUS.BUILD_BUSY falls. LOSS_ERR and LOSS_INTRA are set at the edge that ends the report's widening, before STATUS.LOSS_BUSY falls for the last report in the queue. The other events arise inside the block, and their timing at the ports is not specified. ``irq_o`` follows EVENT and IRQ_EN one edge later.
 
 Requests that meet
 ------------------
@@ -796,8 +828,20 @@ Requests that meet
      - SLICE_BYTES_MAX takes that slice's byte count
    * - a register changes at the edge that begins the cycle in which a read of it completes
      - the read returns the value from before that change
-   * - a loss report is accepted in the frame-start cycle, or names the current or a later frame
-     - it is counted and flagged, and the order is free because a report has no other effect in this release
+   * - a loss report completes in the frame-start cycle or before the frame's verdict
+     - it is taken after the verdict, against the new frame when that is an accepted link frame, and against the history from before otherwise
+   * - a loss report completes in the cycle before the one in which the frame-start condition is met, with the queue empty and no widening in progress
+     - it is taken against the history from before the frame, and the frame start waits for its widening
+   * - a start-of-frame record is presented while a report is being widened
+     - the frame starts only after the widening has ended, at most 16 cycles later, and never waits for the queue
+   * - a loss report names the current link frame
+     - a slice report marks its slice's rows pending for the next link frame, and a header report raises the intra request and the lost-header rule without clearing the live map
+   * - a loss report names a frame not yet started
+     - EVENT.LOSS_ERR, no other effect
+   * - a loss report and a parity error on a code look-up fall in the same frame
+     - the marks of both are ORed into the pending rows, and each raises its own events
+   * - a loss report raises the intra request in the same cycle as a frame's verdict
+     - the report is taken after the verdict, so the request applies to the next accepted link frame
    * - a loss report and a write response are accepted in the same cycle
      - both events are set and counted
    * - a start-of-frame record is presented while the previous frame is still in flight

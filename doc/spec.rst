@@ -147,10 +147,9 @@ The link mode codes 4:2:0 frames predictively for a receiver that keeps its own 
 Rules across frames
 ~~~~~~~~~~~~~~~~~~~
 
-* An intra frame is requested after reset and after a link frame whose frame-header packet was ended by a parity error. The request clears only when a link frame has been accepted and coded as an intra frame. A link frame whose WIDTH or HEIGHT differs from those of the last accepted link frame is coded as an intra frame as well. In an intra frame every MB is coded as intra or fallback.
-* Rejection is decided first at a link frame start. Pending invalid rows and the intra request are cleared, and the reference buffer changes, only for an accepted frame. A rejected link frame neither becomes the last accepted size nor raises the request.
-* Rows per slice and the vertical vector range of the current frame and of the four frames before it are kept, so a loss report is mapped to rows with the values of the frame it names and widened for each elapsed frame with that frame's range.
-* JPEG frames between link frames leave the reference, the reference buffer and the intra request unchanged.
+* An intra frame is requested after reset, after a link frame whose frame-header packet was ended by a parity error, and by the loss reports of section "Recovery". The request clears only when a link frame has been accepted and coded as an intra frame. A link frame whose WIDTH or HEIGHT differs from those of the last accepted link frame is coded as an intra frame as well. In an intra frame every MB is coded as intra or fallback.
+* Rejection is decided first at a link frame start. Pending invalid rows and the intra request are cleared, and the reference buffer, the frame history and the refresh records change, only for an accepted frame. A rejected link frame neither becomes the last accepted size nor raises the request.
+* JPEG frames between link frames leave the reference, the reference buffer, the intra request, the frame history, the refresh band and the lost-header rule unchanged.
 
 Frame-start check
 ~~~~~~~~~~~~~~~~~
@@ -230,7 +229,7 @@ a 17-bit signed value, both with arithmetic shifts. A block whose only nonzero c
 Intra prediction
 ~~~~~~~~~~~~~~~~
 
-Each luma block is predicted from reconstructed samples of the current frame: the row T(0..7) above it, the column L(0..7) to its left, and the corner C above and to the left. For Y0 they come from the MB above, the MB to the left and the MB above-left, for Y1 from the MB above and from Y0, for Y2 from Y0 and the MB to the left, for Y3 from Y1, Y2 and Y0. The samples above are available unless they lie in the MB above and the MB is in the first MB row of its slice. The samples to the left are available unless they lie in the MB to the left and the MB is in column 0. C is available when both are.
+Each luma block is predicted from reconstructed samples of the current frame: the row T(0..7) above it, the column L(0..7) to its left, and the corner C above and to the left. For Y0 they come from the MB above, the MB to the left and the MB above-left, for Y1 from the MB above and from Y0, for Y2 from Y0 and the MB to the left, for Y3 from Y1, Y2 and Y0. The samples above are available unless they lie in the MB above and the MB is in the first MB row of its slice. The samples to the left are available unless they lie in the MB to the left and the MB is in column 0 or the column rule of section "Recovery", subsection "Refresh band", excludes that MB. C is available when both are.
 
 .. list-table::
    :header-rows: 1
@@ -396,7 +395,7 @@ The region check of an MB in row y whose vector is (mv_x, mv_y) tests the rows f
 
   floor(clamp(16y + mv_y, 0, 16 R - 1) / 16) to floor(clamp(16y + 15 + mv_y, 0, 16 R - 1) / 16),
 
-with R the number of MB rows, which are the rows that the luma prediction reads. The chroma prediction reads no row outside them. The check of inter passes when all these rows are valid in the map, and the check of skip when row y is valid. A vector past the top or bottom edge of the frame therefore tests row 0 or row R - 1, and one past a side edge tests the rows it would test inside the frame. The map has no column dimension.
+with R the number of MB rows, which are the rows that the luma prediction reads. The chroma prediction reads no row outside them. The check of inter passes when all these rows are valid in the map and the column rule of section "Recovery", subsection "Refresh band", allows the columns that the vector reads, and the check of skip when row y is valid and the column rule allows column x. A vector past the top or bottom edge of the frame therefore tests row 0 or row R - 1, and one past a side edge tests the edge column. Loss reports clear rows of the map while a frame is coded (section "Recovery"), and such a row stays invalid until the next rebuild.
 
 Errors in the link mode
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -426,3 +425,137 @@ When a code look-up for an MB of a slice fails parity, jv_pack drops that symbol
 A parity error while the frame header reads the code lengths completes the header packet with a CRC over the bytes sent. The frame then ends with no slice packet, as a JPEG frame ends on a parity error (section "Errors"), the reference buffer that it was writing is incomplete, and the next link frame is coded as an intra frame.
 
 A write response other than OKAY raises EVENT.AXI_ERR and marks the row of its burst's tile pending invalid. A response that arrives while no burst waits for one only raises EVENT.AXI_ERR. No error stops the block or the write master.
+
+Recovery
+~~~~~~~~
+
+A receiver reports each slice packet and each frame-header packet that it lost on the loss-report input ("Joist-VENC interface", section "Loss reports"). The block invalidates the rows of its reference that differ at the receiver, requests an intra frame when it can no longer tell which rows differ, and puts link slices on the default table set when the receiver may not hold the current one. Without reports, a refresh band of intra columns moves across the frame and brings the receiver's reconstruction back to the encoder's within a bounded number of frames.
+
+Frame history
+^^^^^^^^^^^^^
+
+The block keeps a history of the current link frame and the four accepted link frames before it. Entry 0 is the current frame, which is the open link frame, or between frames the last accepted one. Each entry holds
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - age
+     - frame starts of either mode since the frame's own, 0 for the frame started last, saturating at 2^15
+   * - rows
+     - R, the number of MB rows
+   * - slice rows
+     - min(SLICE.ROWS, R)
+   * - range
+     - ceil(VRANGE.VERTICAL / 16), the vertical vector range in MB rows
+   * - intra
+     - the frame was coded as an intra frame
+
+An accepted link frame enters the history as entry 0 at its verdict, and the other entries move one place back, the oldest being dropped. JPEG and rejected frames never enter it, but their frame starts age every entry. The history is empty after reset. The block also keeps the age of the last accepted intra frame in the same way. An entry, or the last intra frame, whose age has reached 2^15 is too old to be named and is treated as absent, except that the history does not count as empty.
+
+The slice rows of slice s of an entry are the rows s S to min(s S + S - 1, R - 1), with S its slice rows. A slice whose first row s S is not below R is past the frame.
+
+Placing a report
+^^^^^^^^^^^^^^^^
+
+A report names a frame f, a slice s and a header flag. FRAME_NUM counts every frame start and wraps at 16 bits, so the report is placed by its distance d = (FRAME_NUM - f) mod 2^16, with FRAME_NUM the number of the frame started last, and an entry of age e is frame f when d = e. The first matching row of the table below decides the outcome, in which the oldest entry is the oldest one that is not too old.
+
+.. list-table::
+   :header-rows: 1
+
+   * - report
+     - outcome
+   * - the history is empty
+     - none
+   * - d >= 2^15, a frame not yet started
+     - EVENT.LOSS_ERR
+   * - d equals the age of entry k, the header flag clear, and slice s past that frame
+     - EVENT.LOSS_ERR
+   * - d equals the age of entry k
+     - a report on frame k, below
+   * - d is below the age of the oldest entry and equals none, a JPEG or rejected frame
+     - EVENT.LOSS_ERR
+   * - d is above the age of the oldest entry, or no entry is young enough, and above the age of the last intra frame
+     - with the header flag set, the lost-header rule, and no other outcome
+   * - d is above the age of the oldest entry, or no entry is young enough, otherwise: a report older than the history
+     - the intra request, the live map cleared, EVENT.LOSS_INTRA, and with the header flag set the lost-header rule
+
+A report on frame k is one of the following. A frame before the last intra frame is one whose entry is older than an entry with the intra flag set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - report on frame k
+     - outcome
+   * - slice report, k = 0
+     - the slice rows of s in entry 0 are ORed into the pending rows
+   * - slice report, k >= 1, the frame before the last intra frame
+     - none
+   * - slice report, k >= 1
+     - the rows A are cleared in the live map and the rows B are ORed into the pending rows
+   * - header report, k = 0
+     - the intra request, EVENT.LOSS_INTRA and the lost-header rule
+   * - header report, k >= 1, the frame before the last intra frame
+     - the lost-header rule
+   * - header report, k >= 1
+     - the intra request, the live map cleared, EVENT.LOSS_INTRA and the lost-header rule
+
+Every accepted report, whatever its outcome, raises EVENT.LOSS. A cleared live map holds every row invalid until the next rebuild at an accepted link frame start.
+
+Widening
+^^^^^^^^
+
+A slice report on frame k >= 1 starts from the slice rows [a, b] of s in entry k. For each entry g from k - 1 down to 0, the rows are widened through g as follows. If g has the intra flag set, no rows remain and the widening ends, because an intra frame references nothing. Otherwise, with v, R and S those of entry g,
+
+  a' = max(a - v, 0), b' = min(b + v, R - 1), b'' = min(S (floor(b' / S) + 1) - 1, R - 1),
+
+and the rows become [a', b'']. The dilation covers every MB of g whose prediction can read a row of [a, b], and the extension to the last row of the slice holding b' covers the intra chains that carry an error down through that slice. Frames between k and 0 that are not intra have the size of frame k, so the rows never pass R - 1.
+
+A is the result after widening through entry 1, the rows of the current reference that differ at the receiver, and for k = 1 it is the slice rows themselves. B is A widened through entry 0 as well, the rows of the current frame's reconstruction that MBs decided before the report may have read from A. Clearing A in the live map keeps every MB whose region check follows the report off those rows, and the pending rows carry B into the map of the next accepted link frame.
+
+Report queue and timing
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Reports wait in a queue of four, and loss_ready_o is low while it is full. The block takes the report at the head of the queue, and places and widens it against the history as it stands at that moment, in a cycle in which no other report is being widened and no frame is between its frame-start cycle and its verdict. The widening ends within 16 cycles of the cycle in which it begins, and at the edge that ends it the live map, the pending rows, the intra request and the lost-header rule take its outcome. A region check that begins after that edge sees it.
+
+A frame start waits while a widening is in progress, and never for the queue. A report whose transfer completes in the frame-start cycle of a frame or later is therefore taken after that frame's verdict, against the frame as entry 0 when the frame is an accepted link frame, and against the history from before otherwise. When the queue is empty and no widening is in progress, a report is taken in the cycle after its transfer, so a report whose transfer completes before the cycle in which the frame-start condition is met is taken against the history from before the frame, and the frame start waits for its widening.
+
+A bound that holds whatever the state of the pipeline: a report transferred at edge t with q reports ahead of it in the queue or in their widening, and with no frame start between, is seen by the region check of every MB whose record's header beat is accepted at edge t + 20 (q + 1) or later.
+
+Lost-header rule
+^^^^^^^^^^^^^^^^
+
+While the rule is in force, every link slice whose first MB is decided uses the default set, named by identifier 0 in its slice header, whatever set is current. At the verdict of the next accepted link frame the rule ends, and that frame's header carries the code lengths of the current set (byte 140 is 1) even when the set has not changed since the last header that carried one. Its slices then use the current set again. The rule applies to link slices only. A JPEG frame always codes with the set in its own DHT, and the rule carries over JPEG frames unchanged. STATUS.LOST_HDR reads 1 while the rule is in force.
+
+Refresh band
+^^^^^^^^^^^^
+
+REFRESH.COLUMNS gives the band width W in MB columns, and W = 0 turns refresh off. Every accepted link frame takes a sequence number, one more than that of the previous accepted link frame, starting from 1 after reset and wrapping at 2^10. Every MB column x has two refresh records, R_ref(x) as of the reference frame and R_cur(x) as of the current frame, both 0 after reset. A record a is no older than a record b when (a - b) mod 2^10 is below 2^9. No record falls 2^9 frames behind another, because every column is refreshed at least once in every 256 accepted link frames with W > 0.
+
+At the verdict of an accepted link frame with sequence number n, every R_ref(x) takes R_cur(x), and then R_cur(x) takes n for every column of the band. The band is
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame
+     - band
+   * - an intra frame
+     - every column
+   * - W = 0
+     - every column, and neither rule below applies in the frame
+   * - W > 0, otherwise
+     - columns p to min(p + W, C) - 1, with C the MB columns
+
+The band's first column p is 0 in a frame whose previous accepted link frame was an intra frame or had W = 0. Otherwise p is the previous frame's p plus its W, or 0 when that sum is not below C. REFRESH_POS reports p and whether the last accepted link frame had a band of W > 0.
+
+Column rule. A skip or inter candidate of the MB in column x is allowed only when R_ref(c) is no older than R_cur(x) for every MB column c that its luma prediction reads, the columns floor(clamp(16x + mv_x, 0, 16C - 1) / 16) to floor(clamp(16x + 15 + mv_x, 0, 16C - 1) / 16), which are at most two. Skip uses the zero vector and so tests column x. The chroma prediction reads no column outside them. MBs in the band therefore code intra or fallback.
+
+Left rule. The left and corner samples of the MB in column x >= 1 that lie in the MB to the left (section "Intra prediction") are available only when R_cur(x - 1) is no older than R_cur(x).
+
+A column refreshed in frame n depends only on columns whose records are no older than n, in the reference and in its own frame. With W > 0 the band passes every column within ceil(C / W) frames of the last unreported drop, and the reference is clean one frame later, so the receiver's reconstruction with co-located concealment matches the encoder's again within ceil(C / W) + 1 frames. An intra frame, a size change among them, sets every record. JPEG and rejected frames change neither the records nor p.
+
+Counters and status
+^^^^^^^^^^^^^^^^^^^
+
+CNT_LOSS counts accepted reports, CNT_LOSS_ERR those with EVENT.LOSS_ERR, and CNT_LOSS_INTRA those that raised the intra request. STATUS.LOSS_BUSY is 1 while a report waits in the queue or is being widened, STATUS.LOST_HDR while the lost-header rule is in force, and STATUS.INTRA_REQ while the intra request stands. A reset empties the queue and the history, clears the rule, the records, the sequence number and p, and forgets the last intra frame.

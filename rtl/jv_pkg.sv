@@ -183,6 +183,7 @@ package jv_pkg;
   localparam logic [APB_AW-1:0] REG_SLICE_BYTES_MAX = 12'h088;
   localparam logic [APB_AW-1:0] REG_BUILD_CYCLES = 12'h08C;
   localparam logic [APB_AW-1:0] REG_FB_BOUND = 12'h090;
+  localparam logic [APB_AW-1:0] REG_REFRESH_POS = 12'h094;
   localparam logic [31:0] ID_VALUE = 32'h4A56_0100;
 
   // register fields
@@ -226,7 +227,9 @@ package jv_pkg;
     EV_FRAME_DONE = 9,
     EV_BUILD_DONE = 10,
     EV_AXI_ERR    = 11,
-    NUM_EVENTS    = 12
+    EV_LOSS_ERR   = 12,
+    EV_LOSS_INTRA = 13,
+    NUM_EVENTS    = 14
   } jv_event_bit_e;
 
   typedef logic [NUM_EVENTS-1:0] jv_event_t;
@@ -339,6 +342,40 @@ package jv_pkg;
     logic [MCU_W-1:0] first;
     logic [MCU_W-1:0] last;
   } jv_rows_t;
+
+  // recovery: report queue, frame history and refresh records
+  localparam int unsigned LOSS_DEPTH = 4;
+  localparam int unsigned HIST_LEN = 5;
+  localparam int unsigned AGE_W = FRAME_NUM_W;
+  localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(2 ** (AGE_W - 1));
+  localparam int unsigned VROWS_W = 5;
+  localparam int unsigned SEQ_W = 10;
+  localparam int unsigned MAX_MB_COLS = MAX_WIDTH / 16;
+  localparam int unsigned WIDEN_MAX_CYCLES = 16;
+
+  // one loss report as it crosses the loss-report port
+  typedef struct packed {
+    logic [LOSS_FW-1:0] frame;
+    logic [LOSS_SW-1:0] slice;
+    logic               header;
+  } jv_loss_t;
+
+  // one accepted link frame of the history
+  typedef struct packed {
+    logic               valid;
+    logic [AGE_W-1:0]   age;
+    logic [MCU_W-1:0]   rows;
+    logic [MCU_W-1:0]   slice_rows;
+    logic [VROWS_W-1:0] vrows;
+    logic               intra;
+  } jv_hist_t;
+
+  // refresh state of the frame being coded
+  typedef struct packed {
+    logic             band;
+    logic [MCU_W-1:0] first;
+    logic [SEQ_W-1:0] seq;
+  } jv_band_t;
 
   // reconstruction slot handed from jv_md to jv_recw
   typedef struct packed {
