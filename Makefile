@@ -20,7 +20,7 @@ MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 LINT_CONTROL := $(wildcard rtl/lint/verilator.vlt)
 
-.PHONY: all lint elab test test-long coverage mutants formal synth pnr gatesim clean
+.PHONY: all lint elab test test-long coverage mutants formal model synth pnr gatesim clean
 
 all: lint elab test
 
@@ -61,6 +61,11 @@ formal:
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_refmap_cover jv_md_refmap.sby cover
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_decide_prove jv_md_decide.sby prove
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_decide_cover jv_md_decide.sby cover
+
+# Murphi models of recovery, outside CI; fails on an error, an unreached cover, a failed build or the time limit
+MODEL_TIME ?= 300
+model:
+	tools/model.sh $(abspath $(BUILD))/model $(MODEL_TIME)
 
 synth:
 	$(MAKE) -C syn synth FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) REPO=$(CURDIR) PYTHON=$(PYTHON)
