@@ -205,7 +205,7 @@ The cycle model, recovery_cycles.m, steps one clock cycle per rule. It holds the
 
 Each check was also seen to fail on a changed copy. The convergence variant fails with a target of ceil(C / W) frames and with the left rule removed, the taint variant fails when the widening stops at b' instead of the end of its slice, and the cycle model fails when a report may be taken while a frame start waits and with a bound of 15 (q + 1) cycles. The tightest bound that holds is 16 (q + 1).
 
-These parts of recovery are left out. JPEG and rejected frames, which only age the history and may install a set, are left out of the taint variant because with them the run passes 6 million states in five minutes. Size changes, changes of VRANGE, SLICE.ROWS and W, parity and write errors, reset and the wrap of the table-set identifier are left out of both models. The convergence variant has no report channel and no lost headers, so the convergence target is checked for unreported slice drops only, as the requirement states it, and the lost-header rule is checked by the taint variant. Verdict windows longer than 6 cycles are left out of the cycle model, because no report is taken during a window and the bound counts from its verdict.
+These parts of recovery are left out. JPEG and rejected frames, which only age the history and may install a set, are left out of the taint variant, because with them it does not finish in five minutes. Run by hand on four threads with them, it explored 28 million states in ten minutes without an error and without finishing, which is no result. Size changes, changes of VRANGE, SLICE.ROWS and W, parity and write errors, reset and the wrap of the table-set identifier are left out of both models. The convergence variant has no report channel and no lost headers, so the convergence target is checked for unreported slice drops only, as the requirement states it, and the lost-header rule is checked by the taint variant. Verdict windows longer than 6 cycles are left out of the cycle model, because no report is taken during a window and the bound counts from its verdict.
 
 Findings
 ~~~~~~~~
@@ -243,3 +243,9 @@ These tests belong to functions that are not built yet. Each case is fixed in th
      - a rejected link frame leaves pending rows and the refresh band unchanged
    * - R2-4
      - loss reports across a change of rows per slice and of vertical range map to the lost frame's rows
+   * - protocol models, bound
+     - a report in the frame-start cycle is seen by every MB whose header beat is accepted 20 cycles after the verdict or later
+   * - protocol models, condition cycle
+     - a report in the cycle in which the frame-start condition is met is placed with the new frame as entry 0
+   * - protocol models, set the receiver lacks
+     - a lost header with a new set followed by an intra frame, recovered through the receiver's slice reports
