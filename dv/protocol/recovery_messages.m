@@ -129,7 +129,7 @@ begin
   return clamp(16 * y + 15 + 8 * offset, 16 * ROWS - 1) / 16;
 end;
 
--- every column set of at most two that a vector within 16 samples can read, with two columns at most
+-- column sets that a vector within 16 samples can read
 function first_column(kind: kind_t): 0..1;
 begin
   return ((kind - KIND_INTER) % 3) / 2;
