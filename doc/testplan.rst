@@ -144,11 +144,11 @@ Protocol models
 
 The recovery rules of the specification, section "Recovery", were model-checked in Murphi before their RTL was written. ``make model`` runs two models from dv/protocol/ with rumur, outside CI. tools/model.sh writes each checker in C, compiles it with ``cc -O2 -mcx16 -pthread`` and runs it with two threads under a limit of MODEL_TIME seconds (300 by default). The target fails when a checker finds an error or a deadlock, misses one of its covers, cannot be built or reaches the limit. Fields that a state does not use are undefined, so that equal states compare equal.
 
-The message model, recovery_messages.m, holds the encoder's recovery state: FRAME_NUM, the frame history with each entry's age and intra flag, the age of the last intra frame, the live map, the pending rows, the intra request, the lost-header rule, whether the current set is a built set and whether a link frame header has carried it, the sequence number, both refresh records of every column and the band position. A link frame start and its verdict are one step, and every link frame is accepted. The MBs are then decided one at a time in raster order, each as any candidate that the region check, the column rule and the intra frame allow: fallback, intra, skip, or inter with a vertical vector of 0, 8 or 16 samples either way and any one or two columns that a horizontal vector within 16 samples reads. Intra reads the MB above, to the left and above-left when the specification makes them available. A link drops any slice packet and any frame-header packet. The receiver conceals a lost slice with the co-located MBs of its own reference, holds the default set and the last set whose code lengths reached it, and treats a slice on another set, or of a frame whose header it lost, as lost. It reports a lost header once and may report a lost slice. The report channel is an in-order queue of two reports, each delivered after any delay, and the encoder applies a report in one step between two MB decisions or between frames, by the tables of sections "Placing a report" and "Widening". A report whose outcome is EVENT.LOSS_ERR is an error, because the receiver of the model names only link frames that it lost.
+The message model, recovery_messages.m, holds the encoder's recovery state: FRAME_NUM, the frame history with each entry's age and intra flag, the age of the last intra frame, the live map, the pending rows, the intra request, the lost-header rule, whether the current set is a built set and whether a link frame header has carried it, the sequence number, both refresh records of every column and the band position. A link frame start and its verdict are one step, and every link frame is accepted. The MBs are then decided one at a time in raster order, each as any candidate that the region check, the column rule and the intra frame allow: fallback, intra, skip, or inter with a vertical vector of 0, 8 or 16 samples either way and any one or two columns that a horizontal vector within 16 samples reads. Intra reads the MB above, to the left and above-left when the specification makes them available. A link drops any slice packet and any frame-header packet. The receiver conceals a lost slice with the co-located MBs of its own reference, holds the default set and the last set whose code lengths reached it, and treats a slice on another set, or of a frame whose header it lost, as lost. It reports every lost header once, and lost slices as given for each variant below. The report channel is an in-order queue of two reports, each delivered after any delay, and the encoder applies a report in one step between two MB decisions or between frames, by the tables of sections "Placing a report" and "Widening". A report whose outcome is EVENT.LOSS_ERR is an error, because the receiver of the model names only link frames that it lost.
 
 The message model runs in two variants, which tools/model.sh derives from the one file.
 
-* The taint variant watches one reported loss at a time and marks every MB whose reconstruction differs at the receiver because of it. It fails when a skip or inter MB decided after that report was applied reads a marked MB, and when a slice names a set that the receiver does not hold while no header report is on its way. It has one MB column and W = 0. The column rule and the left rule only take candidates and neighbours away, so without them the model reaches a superset of the marked rows, and a second column adds no row that a report must cover.
+* The taint variant reports every slice that the receiver treats as lost. It watches one reported loss at a time and marks every MB whose reconstruction may differ at the receiver because of it. It fails when a skip or inter MB decided after that report was applied reads a marked MB, and when a slice names a set that the receiver does not hold while no header report is on its way. It has one MB column and W = 0. The column rule and the left rule only take candidates and neighbours away, so without them the model reaches a superset of the marked rows, and a second column adds no row that a report must cover.
 * The convergence variant has two MB columns and W = 1, drops slice packets without reports, and raises the intra request at any time in place of reports. It fails when the receiver's reconstruction differs from the encoder's at the end of a frame that starts ceil(C / W) = 2 or more frames after the last drop, that is, after ceil(C / W) + 1 frames counting the frame of the drop.
 
 .. list-table:: Message model sizes
