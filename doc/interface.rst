@@ -26,7 +26,7 @@ Every port is synchronous to the rising edge of ``clk_i`` except ``rst_ni``. A v
    * - irq_o
      - out
      - 1
-     - level interrupt, high while an EVENT bit with its IRQ_EN bit set is high
+     - level interrupt, high from one edge after an EVENT bit with its IRQ_EN bit set is high, for as long as such a bit stays high
 
 .. list-table:: APB4 slave
    :header-rows: 1
@@ -795,7 +795,7 @@ Events and interrupt
      - a write response other than OKAY was accepted
    * - 12
      - LOSS_ERR
-     - a loss report named a frame not yet started, a JPEG or rejected frame, or a slice past its frame
+     - a loss report named a frame not yet started, a JPEG or rejected frame, or a slice past its frame, while the frame history held an accepted link frame
    * - 13
      - LOSS_INTRA
      - a loss report raised the intra request

@@ -229,7 +229,7 @@ a 17-bit signed value, both with arithmetic shifts. A block whose only nonzero c
 Intra prediction
 ~~~~~~~~~~~~~~~~
 
-Each luma block is predicted from reconstructed samples of the current frame: the row T(0..7) above it, the column L(0..7) to its left, and the corner C above and to the left. For Y0 they come from the MB above, the MB to the left and the MB above-left, for Y1 from the MB above and from Y0, for Y2 from Y0 and the MB to the left, for Y3 from Y1, Y2 and Y0. The samples above are available unless they lie in the MB above and the MB is in the first MB row of its slice. The samples to the left are available unless they lie in the MB to the left and the MB is in column 0 or the column rule of section "Recovery", subsection "Refresh band", excludes that MB. C is available when both are.
+Each luma block is predicted from reconstructed samples of the current frame: the row T(0..7) above it, the column L(0..7) to its left, and the corner C above and to the left. For Y0 they come from the MB above, the MB to the left and the MB above-left, for Y1 from the MB above and from Y0, for Y2 from Y0 and the MB to the left, for Y3 from Y1, Y2 and Y0. The samples above are available unless they lie in the MB above and the MB is in the first MB row of its slice. The samples to the left are available unless they lie in the MB to the left and the MB is in column 0 or the left map of the frame header marks its column as one without left samples (section "Recovery", subsection "Refresh band"). C is available when both are.
 
 .. list-table::
    :header-rows: 1
@@ -327,6 +327,8 @@ Every accepted link frame leaves as one frame-header packet followed by one pack
      - 1 when code lengths follow, 0 otherwise
    * - 141 to 552
      - only when byte 140 is 1, the code length of every symbol, one byte each: table 0 by category 0 to 11, table 1 by ascending symbol value over its 162 symbols, table 2, table 3, then table 4 by symbol 0 to 63
+   * - next ceil(C / 8)
+     - the left map of the frame, with C the MB columns: bit 7 - (x mod 8) of the map's byte floor(x / 8) is 1 when the left and corner samples of MB column x that lie in the MB to the left are available (section "Recovery", subsection "Refresh band"), and 0 for column 0 and for the bits past column C - 1
    * - last 4
      - CRC
 
@@ -452,7 +454,7 @@ The block keeps a history of the current link frame and the four accepted link f
    * - intra
      - the frame was coded as an intra frame
 
-An accepted link frame enters the history as entry 0 at its verdict, and the other entries move one place back, the oldest being dropped. JPEG and rejected frames never enter it, but their frame starts age every entry. The history is empty after reset. The block also keeps the age of the last accepted intra frame in the same way. An entry, or the last intra frame, whose age has reached 2^15 is too old to be named and is treated as absent, except that the history does not count as empty.
+An accepted link frame enters the history as entry 0 at its verdict, and the other entries move one place back, the oldest being dropped. JPEG and rejected frames never enter it, but their frame starts age every entry. The history is empty after reset. The block also keeps the age of the last accepted intra frame in the same way. An entry, or the last intra frame, whose age has reached 2^15 is too old to be named and is treated as absent, except that the history does not count as empty. While no intra frame is known, no report names a frame before it.
 
 The slice rows of slice s of an entry are the rows s S to min(s S + S - 1, R - 1), with S its slice rows. A slice whose first row s S is not below R is past the frame.
 
@@ -526,7 +528,7 @@ A bound that holds whatever the state of the pipeline: a report transferred at e
 Lost-header rule
 ^^^^^^^^^^^^^^^^
 
-While the rule is in force, every link slice whose first MB is decided uses the default set, named by identifier 0 in its slice header, whatever set is current. At the verdict of the next accepted link frame the rule ends, and that frame's header carries the code lengths of the current set (byte 140 is 1) even when the set has not changed since the last header that carried one. Its slices then use the current set again. The rule applies to link slices only. A JPEG frame always codes with the set in its own DHT, and the rule carries over JPEG frames unchanged. STATUS.LOST_HDR reads 1 while the rule is in force.
+While the rule is in force, every link slice whose first MB is decided uses the default set, named by identifier 0 in its slice header, whatever set is current. A slice emitted empty takes its set as if its first MB were decided when the block passes its first position. At the verdict of the next accepted link frame the rule ends, and that frame's header carries the code lengths of the current set (byte 140 is 1) even when the set has not changed since the last header that carried one. Its slices then use the current set again. The rule applies to link slices only. A JPEG frame always codes with the set in its own DHT, and the rule carries over JPEG frames unchanged. STATUS.LOST_HDR reads 1 while the rule is in force.
 
 A receiver that gets a slice packet naming a set that it does not hold must conceal the slice and report it as a lost slice. The block relies on these reports after a lost header that carried code lengths. A later frame whose header does not carry them, because the set has not changed, codes its slices with a set that the receiver lacks until the rule takes effect. When that frame is an intra frame, a report of the lost header names a frame before the last intra frame and only starts the rule, so without the slice reports the intra frame would be repaired by the refresh band alone.
 
@@ -549,11 +551,11 @@ At the verdict of an accepted link frame with sequence number n, every R_ref(x) 
    * - W > 0, otherwise
      - columns p to min(p + W, C) - 1, with C the MB columns
 
-The band's first column p is 0 in a frame whose previous accepted link frame was an intra frame or had W = 0. Otherwise p is the previous frame's p plus its W, or 0 when that sum is not below C. REFRESH_POS reports p and whether the last accepted link frame had a band of W > 0.
+The band's first column p is 0 in a frame whose previous accepted link frame was an intra frame or had W = 0. Otherwise p is the previous frame's p plus its W, or 0 when that sum is not below C. REFRESH_POS reports p and whether the last accepted link frame had a band of W > 0, and p as this rule gives it also for an intra frame and a frame with W = 0, which have no band of their own.
 
 Column rule. A skip or inter candidate of the MB in column x is allowed only when R_ref(c) is no older than R_cur(x) for every MB column c that its luma prediction reads, the columns floor(clamp(16x + mv_x, 0, 16C - 1) / 16) to floor(clamp(16x + 15 + mv_x, 0, 16C - 1) / 16), which are at most two. Skip uses the zero vector and so tests column x. The chroma prediction reads no column outside them. MBs in the band therefore code intra or fallback.
 
-Left rule. The left and corner samples of the MB in column x >= 1 that lie in the MB to the left (section "Intra prediction") are available only when R_cur(x - 1) is no older than R_cur(x).
+Left rule. The left and corner samples of the MB in column x >= 1 that lie in the MB to the left (section "Intra prediction") are available only when R_cur(x - 1) is no older than R_cur(x), as R_cur stands after the frame's verdict. A receiver cannot rebuild the records, because it does not see the frames whose headers it lost, so every frame-header packet carries the left map of its frame, one bit per MB column (section "Packets"), and a receiver takes left availability from it alone. In an intra frame and in a frame with W = 0 every column but column 0 has its left samples.
 
 A column refreshed in frame n depends only on columns whose records are no older than n, in the reference and in its own frame. With W > 0 the band passes every column within ceil(C / W) frames of the last unreported drop, and the reference is clean one frame later, so the receiver's reconstruction with co-located concealment matches the encoder's again within ceil(C / W) + 1 frames. An intra frame, a size change among them, sets every record. JPEG and rejected frames change neither the records nor p.
 
