@@ -192,18 +192,18 @@ The cycle model, recovery_cycles.m, steps one clock cycle per rule. It holds the
      - measured by
    * - message model, taint variant
      - 3,728,281
-     - 135 s
+     - 110 s
      - ``make model``
    * - message model, convergence variant
      - 1,133,485
-     - 86 s
+     - 44 s
      - ``make model``
    * - cycle model
      - 2,207,324
-     - 70 s
+     - 35 s
      - ``make model``
 
-Each check was also seen to fail on a changed copy. The convergence variant fails with a target of ceil(C / W) frames and with the left rule removed, the taint variant fails when the widening stops at b' instead of the end of its slice, and the cycle model fails when a report may be taken while a frame start waits and with a bound of 15 (q + 1) cycles. The tightest bound that holds is 16 (q + 1).
+The times are wall-clock times on two threads of a shared machine and vary with its load. Each check was also seen to fail on a changed copy. The convergence variant fails with a target of ceil(C / W) frames and with the left rule removed, the taint variant fails when the widening stops at b' instead of the end of its slice, and the cycle model fails when a report may be taken while a frame start waits and with a bound of 15 (q + 1) cycles. The tightest bound that holds is 16 (q + 1).
 
 These parts of recovery are left out. JPEG and rejected frames, which only age the history and may install a set, are left out of the taint variant, because with them it does not finish in five minutes. Run by hand on four threads with them, it explored 28 million states in ten minutes without an error and without finishing, which is no result. Size changes, changes of VRANGE, SLICE.ROWS and W, parity and write errors, reset and the wrap of the table-set identifier are left out of both models. The convergence variant has no report channel and no lost headers, so the convergence target is checked for unreported slice drops only, as the requirement states it, and the lost-header rule is checked by the taint variant. Verdict windows longer than 6 cycles are left out of the cycle model, because no report is taken during a window and the bound counts from its verdict.
 
