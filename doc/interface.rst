@@ -828,7 +828,7 @@ Requests that meet
      - SLICE_BYTES_MAX takes that slice's byte count
    * - a register changes at the edge that begins the cycle in which a read of it completes
      - the read returns the value from before that change
-   * - a loss report completes in the frame-start cycle or before the frame's verdict
+   * - a loss report completes in the cycle in which the frame-start condition is met, in the frame-start cycle, or later before the frame's verdict
      - it is taken after the verdict, against the new frame when that is an accepted link frame, and against the history from before otherwise
    * - a loss report completes in the cycle before the one in which the frame-start condition is met, with the queue empty and no widening in progress
      - it is taken against the history from before the frame, and the frame start waits for its widening
