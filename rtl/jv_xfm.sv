@@ -29,7 +29,7 @@ module jv_xfm
   localparam int unsigned ROW_SHIFT = 9;
   localparam int unsigned COLUMN_SHIFT = 20;
   localparam logic [2:0] LAST = 3'd7;
-  // column pass stages less one
+  // column pass stages less two, with its output register
   localparam int unsigned READ_AHEAD = 3;
 
   typedef struct packed {
@@ -145,10 +145,11 @@ module jv_xfm
   logic [7:0][DCT_F_W-1:0] column_data;
 
   jv_xfm_row #(
-      .IN_W  (DCT_R_W),
-      .OUT_W (DCT_F_W),
-      .SHIFT (COLUMN_SHIFT),
-      .META_W(META_W)
+      .IN_W           (DCT_R_W),
+      .OUT_W          (DCT_F_W),
+      .SHIFT          (COLUMN_SHIFT),
+      .META_W         (META_W),
+      .REGISTER_OUTPUT(1'b1)
   ) u_column (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -161,8 +162,8 @@ module jv_xfm
   );
 
   // reciprocal read
-  // the read goes out a cycle before the column leaves the column pass and its data is
-  // registered beside coef_q, to keep the input port out of the multiplier path
+  // the read goes out two cycles before the column leaves the column pass and its data is
+  // registered in between, to keep the input port out of the multiplier path
   typedef struct packed {
     logic       chroma;
     logic [2:0] column;
@@ -190,23 +191,19 @@ module jv_xfm
   assign rcp_rd_table_o = rcp_request_q[READ_AHEAD-1].chroma;
   assign rcp_rd_col_o = rcp_request_q[READ_AHEAD-1].column;
 
-  logic coef_valid_q;
-  meta_t coef_meta_q;
-  logic [7:0][DCT_F_W-1:0] coef_q;
+  logic rcp_returned_q;
   logic [7:0][RCP_W-1:0] rcp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      coef_valid_q <= 1'b0;
+      rcp_returned_q <= 1'b0;
     end else begin
-      coef_valid_q <= column_valid;
+      rcp_returned_q <= rcp_rd_en_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (column_valid) begin
-      coef_meta_q <= column_meta;
-      coef_q <= column_data;
+    if (rcp_returned_q) begin
       rcp_q <= rcp_rd_data_i;
     end
   end
@@ -219,9 +216,9 @@ module jv_xfm
   ) u_quant (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(coef_valid_q),
-      .meta_i (coef_meta_q),
-      .coef_i (coef_q),
+      .valid_i(column_valid),
+      .meta_i (column_meta),
+      .coef_i (column_data),
       .rcp_i  (rcp_q),
       .valid_o(out_valid_o),
       .meta_o (out_meta),
@@ -237,9 +234,9 @@ module jv_xfm
   logic qcol_returned_q;
   logic inverse_valid;
 
-  assign qcol_rd_en_o = coef_valid_q && coef_meta_q.tag.inverse;
-  assign qcol_rd_table_o = coef_meta_q.tag.chroma;
-  assign qcol_rd_col_o = coef_meta_q.index;
+  assign qcol_rd_en_o = column_valid && column_meta.tag.inverse;
+  assign qcol_rd_table_o = column_meta.tag.chroma;
+  assign qcol_rd_col_o = column_meta.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,8 +280,8 @@ module jv_xfm
   `JV_ASSERT(qcol_column_a, out_valid_o && out_tag_o.inverse |-> out_u_o == $past(qcol_rd_col_o, 2))
   `JV_ASSERT(row_order_a, row_valid |-> row_meta.index == write_row_q)
   `JV_ASSERT(bank_free_a, block_done |-> !read_active_q || read_column_q == LAST)
-  `JV_ASSERT(rcp_ahead_a, column_valid == $past(rcp_rd_en_o))
-  `JV_ASSERT(rcp_column_a, column_valid |-> column_meta.index == $past(rcp_rd_col_o))
+  `JV_ASSERT(rcp_ahead_a, column_valid == $past(rcp_returned_q))
+  `JV_ASSERT(rcp_column_a, column_valid |-> column_meta.index == $past(rcp_rd_col_o, 2))
   `JV_ASSERT(out_next_a, out_valid_o && out_u_o != LAST |=> out_valid_o && out_u_o == $past
                          (out_u_o) + 3'd1)
   `JV_ASSERT(out_first_a, !out_valid_o || out_u_o == LAST |=> !out_valid_o || out_u_o == '0)
