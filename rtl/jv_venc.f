@@ -25,6 +25,7 @@ jv_md_feed.sv
 jv_md_guard.sv
 jv_md.sv
 jv_xfm_row.sv
+jv_xfm_col.sv
 jv_xfm_quant.sv
 jv_xfm_dequant.sv
 jv_xfm_idct.sv

@@ -27,9 +27,8 @@ module jv_xfm
 );
 
   localparam int unsigned ROW_SHIFT = 9;
-  localparam int unsigned COLUMN_SHIFT = 20;
   localparam logic [2:0] LAST = 3'd7;
-  // column pass stages less two, with its output register
+  // column pass stages less two
   localparam int unsigned READ_AHEAD = 3;
 
   typedef struct packed {
@@ -144,12 +143,8 @@ module jv_xfm
   meta_t column_meta;
   logic [7:0][DCT_F_W-1:0] column_data;
 
-  jv_xfm_row #(
-      .IN_W           (DCT_R_W),
-      .OUT_W          (DCT_F_W),
-      .SHIFT          (COLUMN_SHIFT),
-      .META_W         (META_W),
-      .REGISTER_OUTPUT(1'b1)
+  jv_xfm_col #(
+      .META_W(META_W)
   ) u_column (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -3,11 +3,10 @@
 module jv_xfm_row
   import jv_pkg::*;
 #(
-    parameter int unsigned IN_W            = RESID_W,
-    parameter int unsigned OUT_W           = DCT_R_W,
-    parameter int unsigned SHIFT           = 9,
-    parameter int unsigned META_W          = 1,
-    parameter bit          REGISTER_OUTPUT = 1'b0
+    parameter int unsigned IN_W   = RESID_W,
+    parameter int unsigned OUT_W  = DCT_R_W,
+    parameter int unsigned SHIFT  = 9,
+    parameter int unsigned META_W = 1
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -47,6 +46,9 @@ module jv_xfm_row
       meta_q[stage] <= meta_q[stage-1];
     end
   end
+
+  assign valid_o = valid_q[STAGES-1];
+  assign meta_o  = meta_q[STAGES-1];
 
   // butterfly
   logic signed [ IN_W-1:0] sample[8];
@@ -131,9 +133,8 @@ module jv_xfm_row
   end
 
   // final addition and shift
-  logic signed [SUM_W:0] total[8];
+  logic signed [  SUM_W:0] total [8];
   logic signed [RES_W-1:0] result[8];
-  logic [7:0][OUT_W-1:0] data;
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
@@ -142,40 +143,8 @@ module jv_xfm_row
     end
     for (int u = 0; u < 8; u++) begin
       result[u] = total[u][SUM_W-1:SHIFT];
-      data[u]   = OUT_W'(result[u]);
+      data_o[u] = OUT_W'(result[u]);
     end
-  end
-
-  // output
-  // the column pass registers its result, because at its widths the final sum and shift
-  // leave too little of the cycle to the logic behind the port
-  if (REGISTER_OUTPUT) begin : g_out_reg
-    logic                         out_valid_q;
-    logic [META_W-1:0]            out_meta_q;
-    logic [       7:0][OUT_W-1:0] out_data_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        out_valid_q <= 1'b0;
-      end else begin
-        out_valid_q <= valid_q[STAGES-1];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (valid_q[STAGES-1]) begin
-        out_meta_q <= meta_q[STAGES-1];
-        out_data_q <= data;
-      end
-    end
-
-    assign valid_o = out_valid_q;
-    assign meta_o  = out_meta_q;
-    assign data_o  = out_data_q;
-  end else begin : g_out_comb
-    assign valid_o = valid_q[STAGES-1];
-    assign meta_o  = meta_q[STAGES-1];
-    assign data_o  = data;
   end
 
   // checks
@@ -184,7 +153,7 @@ module jv_xfm_row
   end
 
   for (genvar i = 0; i < 4; i++) begin : g_check
-    `JV_ASSERT(odd_sum_fits_a, valid_q[STAGES-1] |-> total[2*i+1][SUM_W] == total[2*i+1][SUM_W-1])
+    `JV_ASSERT(odd_sum_fits_a, valid_o |-> total[2*i+1][SUM_W] == total[2*i+1][SUM_W-1])
   end
 
 endmodule
