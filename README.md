@@ -92,11 +92,11 @@ make lint elab test mutants
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit c78c051 and again, with the same figures, at 2af8987. The RTL changed after that (see the known issues) and was not synthesized whole again. The worst setup path at WC runs in jv_huff's builder, from a merge item's weight into the write data of a package RAM, and the next in jv_xfm's inverse transform. At the earlier commit ef36f89, before the reference map, the link-mode error handling and the length table in macros, the block had 594,607 cells and 53 macros with +234.3 ps at WC. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out module by module, because the synthesized design had about 557,000 cells at 2af8987. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells and are laid out by their parts, each below 40,000 cells. A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the row pass of jv_xfm is jv_xfm_row at the row widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. Two settings differ between modules: the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent, and the hold margin of jv_recw (25 instead of 10 ps), whose first layout missed hold at BC by 1.0 ps. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
+make pnr lays the block out module by module, because the synthesized design had about 557,000 cells at 2af8987. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells and are laid out by their parts, each below 40,000 cells. A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the inverse column pass of jv_xfm is jv_xfm_idct at its widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. Two settings differ between modules: the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent, and the hold margin of jv_recw (25 instead of 10 ps), whose first layout missed hold at BC by 1.0 ps. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
 
 make pnr-<module> first runs the flow's synthesis step for the module alone. A finished layout in the module's folder is kept when its stamp matches, and otherwise the folder is removed and the module is laid out again from that synthesis. The stamp (pnr.stamp in the layout folder) holds the commit that the layout was made from and a SHA-256 of every input that the flow reads after synthesis: the synthesized netlist without its source attributes, the SDC, syn/pnr_repair.tcl, syn/pnr_check.tcl, the OpenROAD version, the value that the flow gives each variable that syn/config.mk sets for the module, and the contents of every file those values name. A change to syn/config.mk that does not reach a module keeps its layout, and a layout without a stamp is never kept. make -C syn pnr-stamp-<module> LAYOUT_SOURCE=<tree> stamps a finished layout from the source tree it was made from, and refuses a tree whose synthesis gives another netlist or SDC than the layout's own. The summary shows for each module whether its layout was run or kept, and the commit in its stamp. The stamp does not cover the flow's own scripts or the platform files other than the LEF and LIB lists.
 
-The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. Each layout carries a stamp made from the tree it was laid out from. make pnr's check before a layout was run for each of them on the RTL of the module before jv_xfm_col's output register, and every layout of the table but jv_huff_tbl's was kept, because the module's netlist and flow inputs were unchanged. jv_xfm_col's netlist has changed since, so its layout runs again.
+The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. Each layout carries a stamp made from the tree it was laid out from. make pnr's check before a layout was run for each of them before the column pass of jv_xfm gained its output register, and every layout of the table but jv_huff_tbl's was kept, because the module's netlist and flow inputs were unchanged. The netlist of jv_xfm_col has changed since, so its layout runs again, and that of jv_xfm_row has not.
 
 | module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -113,7 +113,7 @@ The figures below are slack on extracted parasitics, each at the commit of main 
 | jv_xfm_col | jv_xfm | 32,914 | 0 | 0 | 0 | -274.5 ps (fails) | +62.9 ps | +597.8 ps | +5.8 ps | 2af8987 |
 | jv_md_slice | jv_md | 5,201 | 0 | 0 | 0 | +501.0 ps | +54.3 ps | +655.7 ps | +5.6 ps | bb06bd1 |
 
-Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, jv_md_cand's from bb06bd1 and jv_xfm_col's from 15fb8e1, with its output register. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
+Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, jv_md_cand's from bb06bd1 and jv_xfm_col's from 66452c1, with its output register. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
 
 | unit | part | module and parameters | cells after synthesis | copies in the unit | laid out |
 | --- | --- | --- | --- | --- | --- |
@@ -122,7 +122,7 @@ Parts of the units past 40,000 cells, with their cells after synthesis alone (ma
 | jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | yes |
 | jv_regs | jv_regs_qt_qcol | jv_ram_1r1w, 32 x 8 (quantization entries by column) | 1,411 | 8 | yes |
 | jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 9, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | yes |
-| jv_xfm | jv_xfm_col | jv_xfm_col, META_W 11 (column pass, jv_xfm_row at IN_W 20, OUT_W 20, SHIFT 20 with an output register) | CELLS | 1 | first attempt missed setup at WC, not yet with the output register |
+| jv_xfm | jv_xfm_col | jv_xfm_col, META_W 11 (column pass, jv_xfm_row at IN_W 20, OUT_W 20, SHIFT 20 with an output register) | 31,602 | 1 | first attempt missed setup at WC, not yet with the output register |
 | jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
 | jv_xfm | jv_xfm_dequant | jv_xfm_dequant, META_W 11 (dequantizer of the inverse transform) | 3,750 | 1 | not yet |
 | jv_xfm | jv_xfm_idct_col | jv_xfm_idct, IN_W 13, OUT_W 20, SHIFT 13, META_W 11 (inverse column pass) | 20,825 | 1 | not yet |
@@ -146,7 +146,7 @@ Logic that sits in a unit's top, or in a module of no layout, with its cells aft
 | --- | --- | --- | --- |
 | jv_regs | register file: control and frame registers, APB decode and read mux, reset sweep, event counters, interrupt, loss and write-response handling | 6,213 | bdd52e7 |
 | jv_regs_qt | write row decode, read address concatenation and the link-mode minimum flags | 1,414 | bdd52e7 |
-| jv_xfm | level shift, row counter, forward transpose banks, column read, reciprocal read-ahead, coefficient and reciprocal registers (the coefficient registers are in the column pass since 15fb8e1), quantization entry read | 7,076 | 04f3087 |
+| jv_xfm | level shift, row counter, forward transpose banks, column read, reciprocal read-ahead, coefficient and reciprocal registers (the coefficient registers are now the output register of jv_xfm_col), quantization entry read | 7,076 | 04f3087 |
 | jv_xfm_inverse | the two transpose banks of the inverse transform (2 x 8 x 8 x 20 bits), bank and row read control | 5,859 | 04f3087 |
 | jv_huff | set control, build control, cycle counter and the write index (jv_huff_index) | 398 | ee8f690 |
 | jv_md | mode steering, slot claim, the two job queues | 1,488 | 04f3087 |
@@ -166,7 +166,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col (below), jv_xfm_quant, jv_xfm_dequant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_huff_tbl, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard and jv_md_bits. The summary fails on each of them as missing.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
 - jv_intra had 41,149 cells after synthesis alone, past the 40,000-cell limit, and its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes with 9,134 violations and 13.9 GB of memory. Its source beats now sit in a macro, which leaves 29,444 cells, and it is laid out whole. jv_md_cand held its sample and reconstruction stores in flops with several read ports each (140,708 cells) and now holds them in 31 macros (22,832 cells). Neither is laid out yet at this RTL.
-- jv_xfm_col's first layout at 2af8987 (32,914 cells) routed with no violation and met hold at both corners and setup at BC, but missed setup at WC by 274.5 ps. The worst path ran from the last register of the column pass (odd_pair_q) through the final sum, rounding and shift, a carry chain of MAJ cells, to data_o, which has 30 percent of the cycle as its output budget (1,682.6 ps arrival against 1,408.1 ps required). The column pass is now jv_xfm_col, jv_xfm_row at the column widths with a register on its output, and jv_xfm feeds the quantizer from that register in place of its own coefficient register, with the reciprocal reads unchanged, so the transform's latency stays at 12 cycles. The row pass, which meets the budget with +50.9 ps, is jv_xfm_row alone as before, and its netlist and layout are unchanged. Timed before placement after the flow's synthesis of the part alone, the column pass had -46.8 ps at WC on the same path before the change and has +406.4 ps after it (31,461 cells), where the worst path runs from data_i into the first butterfly, the final sum into the output register has +576.5 ps and data_o +1,308.7 ps. Its layout at this RTL is still to be run.
+- jv_xfm_col's first layout at 2af8987 (32,914 cells) routed with no violation and met hold at both corners and setup at BC, but missed setup at WC by 274.5 ps. The worst path ran from the last register of the column pass (odd_pair_q) through the final sum, rounding and shift, a carry chain of MAJ cells, to data_o, which has 30 percent of the cycle as its output budget (1,682.6 ps arrival against 1,408.1 ps required). The column pass is now jv_xfm_col, jv_xfm_row at the column widths with a register on its output, and jv_xfm feeds the quantizer from that register in place of its own coefficient register, with the reciprocal reads unchanged, so the transform's latency stays at 12 cycles. The row pass, which meets the budget with +50.9 ps, is jv_xfm_row alone as before, and its netlist and layout are unchanged. Timed before placement after the flow's synthesis of the part alone, the column pass had -46.8 ps at WC on the same path before the change and has +428.5 ps after it (31,602 cells), where the worst path runs from data_i into the first butterfly, the final sum into the output register has +552.1 ps and data_o +1,308.7 ps. Its layout at this RTL is still to be run.
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
 - jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent at 562db19. Its RTL has changed since (the default flag of each look-up), its synthesized netlist now differs from the laid-out one, and it waits for its next layout.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
