@@ -12,7 +12,7 @@ module jv_md_refmap_check
   import jv_pkg::*;
 #(
     parameter int unsigned ROWS = MAX_MB_ROWS,
-    parameter int unsigned MARKS = 3,
+    parameter int unsigned MARKS = 4,
     parameter int unsigned LATENCY = 2
 ) (
     input logic                    clk_i,
@@ -20,6 +20,8 @@ module jv_md_refmap_check
     input logic                    begin_i,
     input logic        [MCU_W-1:0] rows_i,
     input jv_rows_t    [MARKS-1:0] mark_i,
+    input jv_rows_t                clear_i,
+    input logic                    clear_all_i,
     input logic                    chk_valid_i,
     input logic        [MCU_W-1:0] chk_y_i,
     input logic signed [ MV_W-1:0] chk_mv_y_i,
@@ -44,6 +46,16 @@ module jv_md_refmap_check
     end
   end
 
+  // rows that a loss report makes invalid at once, until the next begin
+  logic [ROWS-1:0] lost;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      lost[r] = clear_all_i || (clear_i.valid && MCU_W'(r) >= clear_i.first &&
+          MCU_W'(r) <= clear_i.last);
+    end
+  end
+
   // reference map, all rows invalid after reset and rebuilt at each begin
   logic [ROWS-1:0] valid_q;
   logic [ROWS-1:0] pending_q;
@@ -56,6 +68,7 @@ module jv_md_refmap_check
       valid_q   <= ~pending_q;
       pending_q <= marked;
     end else begin
+      valid_q   <= valid_q & ~lost;
       pending_q <= pending_q | marked;
     end
   end
@@ -191,6 +204,8 @@ bind jv_md_refmap jv_md_refmap_check #(
     .begin_i       (begin_i),
     .rows_i        (rows_i),
     .mark_i        (mark_i),
+    .clear_i       (clear_i),
+    .clear_all_i   (clear_all_i),
     .chk_valid_i   (chk_valid_i),
     .chk_y_i       (chk_y_i),
     .chk_mv_y_i    (chk_mv_y_i),

@@ -4,7 +4,7 @@ module jv_md_refmap_fv
   import jv_pkg::*;
 #(
     parameter  int unsigned ROWS  = MAX_MB_ROWS,
-    localparam int unsigned MARKS = 3
+    localparam int unsigned MARKS = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -12,6 +12,8 @@ module jv_md_refmap_fv
     input logic                 begin_i,
     input logic     [MCU_W-1:0] rows_i,
     input jv_rows_t [MARKS-1:0] mark_i,
+    input jv_rows_t             clear_i,
+    input logic                 clear_all_i,
 
     input logic                    chk_valid_i,
     input logic        [MCU_W-1:0] chk_y_i,
@@ -33,6 +35,8 @@ module jv_md_refmap_fv
       .begin_i       (begin_i),
       .rows_i        (rows_i),
       .mark_i        (mark_i),
+      .clear_i       (clear_i),
+      .clear_all_i   (clear_all_i),
       .chk_valid_i   (chk_valid_i),
       .chk_y_i       (chk_y_i),
       .chk_mv_y_i    (chk_mv_y_i),
@@ -87,8 +91,11 @@ module jv_md_refmap_fv
   `JV_FV_ASSUME(request_m, !chk_valid_i || chk_y_i < rows_i)
   `JV_FV_ASSUME(rows_held_m, flight_q == '0 || rows_i == rows_last_q)
 
-  // each source marks a range of map rows
+  // each source marks a range of map rows, and a loss report clears rows only between begins
   `JV_FV_ASSUME(marks_m, marks_legal)
+  `JV_FV_ASSUME(clear_m,
+                !clear_i.valid || (clear_i.first <= clear_i.last && clear_i.last < MCU_W'(ROWS)))
+  `JV_FV_ASSUME(clear_begin_m, !begin_i || (!clear_i.valid && !clear_all_i))
 
 
   // the map and the pending rows follow the marks and the starts, kept for the induction
@@ -100,6 +107,9 @@ module jv_md_refmap_fv
   `JV_FV_COVER(skip_ok_c, result_valid && skip_ok && !inter_ok)
   `JV_FV_COVER(edge_top_c, chk_valid_i && chk_mv_y_i < -16'sd64 && chk_y_i == '0)
   `JV_FV_COVER(edge_bottom_c, chk_valid_i && chk_mv_y_i > 16'sd64 && chk_y_i == rows_i - 1'b1)
-  `JV_FV_COVER(begin_mark_c, begin_i && mark_i[0].valid && mark_i[1].valid && mark_i[2].valid)
+  `JV_FV_COVER(begin_mark_c,
+               begin_i && mark_i[0].valid && mark_i[1].valid && mark_i[2].valid && mark_i[3].valid)
+  `JV_FV_COVER(clear_c, clear_i.valid && !begin_i && u_dut.map_q != '0)
+  `JV_FV_COVER(clear_all_c, clear_all_i && !begin_i && u_dut.map_q != '0 && u_dut.pending_q != '0)
 
 endmodule

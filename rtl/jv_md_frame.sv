@@ -17,6 +17,7 @@ module jv_md_frame
     input  logic                                                  verdict_valid_i,
     input  logic                                                  verdict_reject_i,
     input  logic                                                  abort_i,
+    input  logic                                                  loss_intra_i,
     output logic      [ LEN_LANES-1:0]                            len_rd_valid_o,
     output logic      [ LEN_LANES-1:0]                            len_rd_dflt_o,
     output jv_table_e [ LEN_LANES-1:0]                            len_rd_table_o,
@@ -29,6 +30,7 @@ module jv_md_frame
     output logic      [           1:0][   CLEN_W-1:0]             dflt_zrl_len_o,
     output logic      [MCU_BITS_W-1:0]                            dflt_fill_bits_o,
     output logic                                                  intra_frame_o,
+    output logic                                                  accept_intra_o,
     output logic                                                  frame_buf_o,
     output logic                                                  ref_buf_o,
     output logic                                                  intra_req_o,
@@ -77,6 +79,7 @@ module jv_md_frame
   // intra request and reference buffer
   logic link_accept;
   logic link_abort;
+  logic accept_intra;
   logic intra_req_q;
   logic intra_frame_q;
   logic next_buf_q;
@@ -86,7 +89,9 @@ module jv_md_frame
   logic [DIM_W-1:0] last_height_q;
 
   assign link_accept = verdict_valid_i && !verdict_reject_i && desc_i.mode == MODE_LINK;
-  assign link_abort  = abort_i && desc_i.mode == MODE_LINK;
+  assign link_abort = abort_i && desc_i.mode == MODE_LINK;
+  assign accept_intra = intra_req_q || desc_i.width != last_width_q ||
+      desc_i.height != last_height_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,8 +104,7 @@ module jv_md_frame
       last_height_q <= '0;
     end else begin
       if (link_accept) begin
-        intra_frame_q <= intra_req_q || desc_i.width != last_width_q ||
-            desc_i.height != last_height_q;
+        intra_frame_q <= accept_intra;
         intra_req_q <= 1'b0;
         frame_buf_q <= next_buf_q;
         ref_buf_q <= next_buf_q;
@@ -108,13 +112,14 @@ module jv_md_frame
         last_width_q <= desc_i.width;
         last_height_q <= desc_i.height;
       end
-      if (link_abort) begin
+      if (link_abort || loss_intra_i) begin
         intra_req_q <= 1'b1;
       end
     end
   end
 
   assign intra_frame_o = intra_frame_q;
+  assign accept_intra_o = accept_intra;
   assign frame_buf_o = frame_buf_q;
   assign ref_buf_o = ref_buf_q;
   assign intra_req_o = intra_req_q;
@@ -201,5 +206,6 @@ module jv_md_frame
   // checks
   `JV_ASSERT_NEVER(side_restart_a, verdict_valid_i && side_run_q)
   `JV_ASSERT_NEVER(accept_abort_a, verdict_valid_i && abort_i)
+  `JV_ASSERT_NEVER(accept_loss_a, verdict_valid_i && loss_intra_i)
 
 endmodule

@@ -19,6 +19,16 @@ module jv_md_link
     input  logic                                                      pk_abort_i,
     input  jv_rows_t                                                  recw_lost_i,
     input  jv_rows_t                                                  pk_lost_i,
+    input  logic                                                      loss_valid_i,
+    output logic                                                      loss_ready_o,
+    input  jv_loss_t                                                  loss_i,
+    output logic                                                      loss_busy_o,
+    output logic                                                      loss_pending_o,
+    output logic                                                      lost_hdr_o,
+    output logic                                                      resend_o,
+    output jv_band_t                                                  band_o,
+    output logic                                                      ev_loss_err_o,
+    output logic                                                      ev_loss_intra_o,
     output logic                                                      slot_rd_en_o,
     output logic                                                      slot_rd_slot_o,
     output logic           [     BEAT_W-1:0]                          slot_rd_beat_o,
@@ -179,6 +189,13 @@ module jv_md_link
   logic drop_slice_end;
   logic drop_slice_coded;
   logic drop_idle;
+  logic accept_intra;
+  logic loss_intra;
+  logic [MCU_W-1:0] left_x;
+  logic left_ok;
+
+  // the band answers a cycle after the column, so it is asked for the mb about to be held
+  assign left_x = take ? job_i.mcu_x : job_q.mcu_x;
 
   jv_md_slice u_slice (
       .clk_i           (clk_i),
@@ -201,6 +218,20 @@ module jv_md_link
       .inter_ok_o      (inter_ok),
       .recw_lost_i     (recw_lost_i),
       .pk_lost_i       (pk_lost_i),
+      .accept_intra_i  (accept_intra),
+      .loss_valid_i    (loss_valid_i),
+      .loss_ready_o    (loss_ready_o),
+      .loss_i          (loss_i),
+      .loss_busy_o     (loss_busy_o),
+      .loss_pending_o  (loss_pending_o),
+      .loss_intra_o    (loss_intra),
+      .lost_hdr_o      (lost_hdr_o),
+      .resend_o        (resend_o),
+      .band_o          (band_o),
+      .ev_loss_err_o   (ev_loss_err_o),
+      .ev_loss_intra_o (ev_loss_intra_o),
+      .left_x_i        (left_x),
+      .left_ok_o       (left_ok),
       .commit_valid_o  (drop_commit_valid),
       .commit_ready_i  (cs_commit_ready_i),
       .commit_o        (drop_commit),
@@ -229,7 +260,7 @@ module jv_md_link
   assign intra_mb_x_o = job_q.mcu_x;
   assign intra_mb_y_o = job_q.mcu_y;
   assign intra_mb_top_o = job_q.mcu_y != slice_row;
-  assign intra_mb_left_o = job_q.mcu_x != '0;
+  assign intra_mb_left_o = job_q.mcu_x != '0 && left_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -618,6 +649,8 @@ module jv_md_link
       .verdict_valid_i   (verdict_valid_i),
       .verdict_reject_i  (verdict_reject_i),
       .abort_i           (pk_abort_i),
+      .loss_intra_i      (loss_intra),
+      .accept_intra_o    (accept_intra),
       .side_ready_o      (side_ready),
       .len_rd_valid_o    (side_rd_valid),
       .len_rd_dflt_o     (side_rd_dflt),

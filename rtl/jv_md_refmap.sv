@@ -4,7 +4,7 @@ module jv_md_refmap
   import jv_pkg::*;
 #(
     parameter int unsigned ROWS = MAX_MB_ROWS,
-    localparam int unsigned MARKS = 3,
+    localparam int unsigned MARKS = 4,
     localparam int unsigned CHECK_LATENCY = 2
 ) (
     input  logic                    clk_i,
@@ -12,6 +12,8 @@ module jv_md_refmap
     input  logic                    begin_i,
     input  logic        [MCU_W-1:0] rows_i,
     input  jv_rows_t    [MARKS-1:0] mark_i,
+    input  jv_rows_t                clear_i,
+    input  logic                    clear_all_i,
     input  logic                    chk_valid_i,
     input  logic        [MCU_W-1:0] chk_y_i,
     input  logic signed [ MV_W-1:0] chk_mv_y_i,
@@ -39,16 +41,21 @@ module jv_md_refmap
     return clamped;
   endfunction
 
-  // marks decoded to rows
+  // marks and live clears decoded to rows
   logic [ROWS-1:0] hit;
+  logic [ROWS-1:0] cleared;
 
   always_comb begin
     hit = '0;
+    cleared = '0;
     for (int r = 0; r < ROWS; r++) begin
       for (int s = 0; s < MARKS; s++) begin
         if (mark_i[s].valid && mark_i[s].first <= MCU_W'(r) && MCU_W'(r) <= mark_i[s].last) begin
           hit[r] = 1'b1;
         end
+      end
+      if (clear_i.valid && clear_i.first <= MCU_W'(r) && MCU_W'(r) <= clear_i.last) begin
+        cleared[r] = 1'b1;
       end
     end
   end
@@ -65,6 +72,7 @@ module jv_md_refmap
       map_q <= ~pending_q;
       pending_q <= hit;
     end else begin
+      map_q <= clear_all_i ? '0 : map_q & ~cleared;
       pending_q <= pending_q | hit;
     end
   end
@@ -154,7 +162,11 @@ module jv_md_refmap
   `JV_ASSERT(chk_rows_a, chk_valid_i |-> rows_i != '0 && rows_i <= MCU_W'(ROWS))
   `JV_ASSERT(chk_y_a, chk_valid_i |-> chk_y_i < rows_i)
   `JV_ASSERT(rebuild_a, begin_i |=> map_q == ~$past(pending_q) && pending_q == $past(hit))
-  `JV_ASSERT(map_hold_a, !begin_i |=> map_q == $past(map_q))
+  `JV_ASSERT(map_hold_a, !begin_i && !clear_all_i |=> map_q == ($past(map_q) & ~$past(cleared)))
+  `JV_ASSERT(map_cleared_a, !begin_i && clear_all_i |=> map_q == '0)
+  `JV_ASSERT_NEVER(begin_clear_a, begin_i && (clear_i.valid || clear_all_i))
+  `JV_ASSERT(clear_order_a, clear_i.valid |-> clear_i.first <= clear_i.last)
+  `JV_ASSERT(clear_bound_a, clear_i.valid |-> clear_i.last < MCU_W'(ROWS))
   `JV_ASSERT(pending_keep_a, !begin_i |=> (pending_q & $past(pending_q)) == $past(pending_q))
   `JV_ASSERT(pending_mark_a, 1'b1 |=> (pending_q & $past(hit)) == $past(hit))
   `JV_ASSERT(latency_a, chk_valid_i |-> ##CHECK_LATENCY chk_valid_o)

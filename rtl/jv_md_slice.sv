@@ -14,7 +14,7 @@ module jv_md_slice
     input  logic                     verdict_reject_i,
     input  logic                     job_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // the record slot and the horizontal vector belong to the candidate phase
+    // the record slot belongs to the candidate phase
     input  jv_job_t                  job_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                     mb_take_i,
@@ -29,6 +29,20 @@ module jv_md_slice
     output logic                     inter_ok_o,
     input  jv_rows_t                 recw_lost_i,
     input  jv_rows_t                 pk_lost_i,
+    input  logic                     accept_intra_i,
+    input  logic                     loss_valid_i,
+    output logic                     loss_ready_o,
+    input  jv_loss_t                 loss_i,
+    output logic                     loss_busy_o,
+    output logic                     loss_pending_o,
+    output logic                     loss_intra_o,
+    output logic                     lost_hdr_o,
+    output logic                     resend_o,
+    output jv_band_t                 band_o,
+    output logic                     ev_loss_err_o,
+    output logic                     ev_loss_intra_o,
+    input  logic         [MCU_W-1:0] left_x_i,
+    output logic                     left_ok_o,
     output logic                     commit_valid_o,
     input  logic                     commit_ready_i,
     output jv_mcu_info_t             commit_o,
@@ -37,10 +51,11 @@ module jv_md_slice
     output logic                     idle_o
 );
 
-  localparam int unsigned MARKS = 3;
+  localparam int unsigned MARKS = 4;
   localparam int unsigned MARK_RECW = 0;
   localparam int unsigned MARK_PACK = 1;
   localparam int unsigned MARK_DROP = 2;
+  localparam int unsigned MARK_LOSS = 3;
 
   logic map_begin;
   logic drop_take;
@@ -52,6 +67,37 @@ module jv_md_slice
   assign take = drop_take || (mb_take_i && job_i.kind != JOB_ABORT);
   assign commit = commit_valid_o && commit_ready_i;
 
+  // loss reports
+  jv_rows_t loss_clear;
+  logic loss_clear_all;
+  jv_rows_t loss_mark;
+  logic lost_hdr;
+
+  jv_md_loss u_loss (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .desc_i          (desc_i),
+      .frame_begin_i   (frame_begin_i),
+      .verdict_valid_i (verdict_valid_i),
+      .verdict_reject_i(verdict_reject_i),
+      .accept_intra_i  (accept_intra_i),
+      .loss_valid_i    (loss_valid_i),
+      .loss_ready_o    (loss_ready_o),
+      .loss_i          (loss_i),
+      .clear_o         (loss_clear),
+      .clear_all_o     (loss_clear_all),
+      .mark_o          (loss_mark),
+      .intra_o         (loss_intra_o),
+      .lost_hdr_o      (lost_hdr),
+      .resend_o        (resend_o),
+      .ev_loss_err_o   (ev_loss_err_o),
+      .ev_loss_intra_o (ev_loss_intra_o),
+      .busy_o          (loss_busy_o),
+      .pending_o       (loss_pending_o)
+  );
+
+  assign lost_hdr_o = lost_hdr;
+
   // slice of the latest job, its first row and set
   logic slice_dflt_q;
   logic [MCU_W-1:0] slice_row_q;
@@ -60,7 +106,7 @@ module jv_md_slice
   logic job_dflt;
 
   assign first_row = job_i.first_in_slice ? job_i.mcu_y : slice_row_q;
-  assign job_dflt  = job_i.first_in_slice ? huff_dflt_i : slice_dflt_q;
+  assign job_dflt  = job_i.first_in_slice ? huff_dflt_i || lost_hdr : slice_dflt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,6 +198,12 @@ module jv_md_slice
   logic check_valid;
   logic check_skip_ok;
   logic check_inter_ok;
+  logic map_valid;
+  logic map_skip_ok;
+  logic map_inter_ok;
+  logic band_valid;
+  logic band_skip_ok;
+  logic band_inter_ok;
   logic check_wait_q;
   logic skip_ok_q;
   logic inter_ok_q;
@@ -161,6 +213,7 @@ module jv_md_slice
     marks[MARK_RECW] = recw_lost_i;
     marks[MARK_PACK] = pk_lost_i;
     marks[MARK_DROP] = drop_mark_q;
+    marks[MARK_LOSS] = loss_mark;
   end
 
   assign check_request = mb_take_i && job_i.kind == JOB_MCU;
@@ -171,13 +224,38 @@ module jv_md_slice
       .begin_i       (map_begin),
       .rows_i        (desc_i.mcu_rows),
       .mark_i        (marks),
+      .clear_i       (loss_clear),
+      .clear_all_i   (loss_clear_all),
       .chk_valid_i   (check_request),
       .chk_y_i       (job_i.mcu_y),
       .chk_mv_y_i    (job_i.mv_y),
-      .chk_valid_o   (check_valid),
-      .chk_skip_ok_o (check_skip_ok),
-      .chk_inter_ok_o(check_inter_ok)
+      .chk_valid_o   (map_valid),
+      .chk_skip_ok_o (map_skip_ok),
+      .chk_inter_ok_o(map_inter_ok)
   );
+
+  // refresh band, whose column rule is checked beside the rows
+  jv_md_band u_band (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .begin_i       (map_begin),
+      .intra_i       (accept_intra_i),
+      .width_i       (desc_i.refresh_w),
+      .cols_i        (desc_i.mcu_cols),
+      .chk_valid_i   (check_request),
+      .chk_x_i       (job_i.mcu_x),
+      .chk_mv_x_i    (job_i.mv_x),
+      .chk_valid_o   (band_valid),
+      .chk_skip_ok_o (band_skip_ok),
+      .chk_inter_ok_o(band_inter_ok),
+      .left_x_i      (left_x_i),
+      .left_ok_o     (left_ok_o),
+      .band_o        (band_o)
+  );
+
+  assign check_valid = map_valid;
+  assign check_skip_ok = map_skip_ok && band_skip_ok;
+  assign check_inter_ok = map_inter_ok && band_inter_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,5 +324,8 @@ module jv_md_slice
   `JV_ASSERT_NEVER(coded_after_drop_a,
                    mb_take_i && job_i.kind != JOB_ABORT && !job_i.first_in_slice && slice_dropped_q)
   `JV_ASSERT_NEVER(begin_drop_a, frame_begin_i && commit_valid_q)
+  `JV_ASSERT(check_align_a, map_valid == band_valid)
+  `JV_ASSERT_NEVER(loss_begin_a,
+                   map_begin && (loss_clear.valid || loss_clear_all || loss_mark.valid))
 
 endmodule

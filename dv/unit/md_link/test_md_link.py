@@ -465,6 +465,8 @@ class LinkRun:
         dut.pk_abort_i.value = 0
         dut.recw_lost_i.value = 0
         dut.pk_lost_i.value = 0
+        dut.loss_valid_i.value = 0
+        dut.loss_i.value = 0
         dut.qt_min_ok_i.value = 1
         dut.cs_commit_ready_i.value = 1
         dut.rs_commit_ready_i.value = 1
