@@ -18,6 +18,7 @@ jv_md_ssd.sv
 jv_md_cand.sv
 jv_md_frame.sv
 jv_md_refmap.sv
+jv_md_band.sv
 jv_md_slice.sv
 jv_md_decide.sv
 jv_md_link.sv
