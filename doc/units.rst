@@ -677,7 +677,7 @@ A JOB_DROP passes jv_md without a slot read, a transform, an intra start, a bit 
 
 jv_md takes huff_dflt_i at the first job of each slice, a dropped one included, and keeps it for the slice. While it is set, every length read of the slice's MBs selects the default set (len_rd_dflt_o), the side lengths, DC lengths, EOB and ZRL of the default set are used, the guard uses F of the default set, and every jv_mcu_info_t of the slice has dflt_set set.
 
-STATUS.INTRA_REQ is set after reset, by the MCU_ABORT commit and by pk_abort_i in a link frame. A slice ended by a look-up parity error does not set it, because jv_pack no longer raises abort_o for it.
+STATUS.INTRA_REQ is set after reset, by the MCU_ABORT commit, by pk_abort_i in a link frame and by loss reports. A slice ended by a look-up parity error does not set it, because jv_pack no longer raises abort_o for it.
 
 Every MB job asks the reference map for its region check when it is taken (y and mv_y of the job). The answer arrives long before the decision, which also waits for it. Skip is not a candidate when the check of skip fails, and inter is not a candidate when the check of inter fails.
 
@@ -698,8 +698,12 @@ Every MB job asks the reference map for its region check when it is taken (y and
      - MB rows R of the frame, from the shadowed descriptor
    * - mark_i
      - in
-     - jv_rows_t [2:0]
-     - rows marked pending invalid, element 0 from jv_recw, 1 from jv_pack and 2 from jv_md's own dropped slices
+     - jv_rows_t [3:0]
+     - rows marked pending invalid, element 0 from jv_recw, 1 from jv_pack, 2 from jv_md's own dropped slices and 3 from jv_md_loss
+   * - clear_i, clear_all_i
+     - in
+     - jv_rows_t, logic
+     - rows of the live map made invalid at once by a loss report, or every row, never with begin_i
    * - chk_valid_i, chk_y_i, chk_mv_y_i
      - in
      - logic, [MCU_W-1:0], signed [15:0]
@@ -709,11 +713,109 @@ Every MB job asks the reference map for its region check when it is taken (y and
      - logic
      - the answer to the request CHECK_LATENCY = 2 cycles earlier, in request order, both results low when chk_valid_o is low
 
-jv_md_refmap holds the reference map and the pending rows of the specification, section "Reference map and region checks", as two registers of MAX_MB_ROWS = 136 bits. A mark sets the pending bit of every row r with first <= r <= last, compared row by row in the cycle the mark is valid. At begin_i the map takes the complement of the pending rows and the pending rows take the marks of that same cycle, so a mark that arrives with begin_i belongs to the new frame. After reset every row of the map is invalid and no row is pending, and the first accepted link frame therefore starts with every row valid.
+jv_md_refmap holds the reference map and the pending rows of the specification, section "Reference map and region checks", as two registers of MAX_MB_ROWS = 136 bits. A mark sets the pending bit of every row r with first <= r <= last, compared row by row in the cycle the mark is valid. At begin_i the map takes the complement of the pending rows and the pending rows take the marks of that same cycle, so a mark that arrives with begin_i belongs to the new frame. Between two begins the map only loses rows: clear_i makes the rows first to last invalid and clear_all_i every row, at the edge that ends the cycle in which they are valid. After reset every row of the map is invalid and no row is pending, and the first accepted link frame therefore starts with every row valid.
 
-The check is pipelined in two stages. The first stage forms the row sum y + (mv_y >> 4), an arithmetic shift, and whether the low four bits of mv_y are nonzero. The second stage clamps the top row to 0 and R - 1, adds one for the bottom row when those bits are nonzero and clamps it too, and reads the map at both rows and at y. This equals the row range of the specification, because 16 luma rows never span more than two MB rows. Inter passes when both rows are valid and skip when row y is valid. The map is read in the cycle after the request, so a request made in the cycle of begin_i sees the rebuilt map. The parameter ROWS sets the size of the map and may be lowered for a proof at a small frame size.
+The check is pipelined in two stages. The first stage forms the row sum y + (mv_y >> 4), an arithmetic shift, and whether the low four bits of mv_y are nonzero. The second stage clamps the top row to 0 and R - 1, adds one for the bottom row when those bits are nonzero and clamps it too, and reads the map at both rows and at y. This equals the row range of the specification, because 16 luma rows never span more than two MB rows. Inter passes when both rows are valid and skip when row y is valid. jv_md_slice ANDs both results with those of jv_md_band, which answers the column rule with the same latency, so a check is allowed only when the rows and the columns are. The map is read in the cycle after the request, so a request made in the cycle of begin_i sees the rebuilt map. The parameter ROWS sets the size of the map and may be lowered for a proof at a small frame size.
 
 Every mark of a link frame reaches the map before the next frame starts. jv_recw marks in the cycle after a response and the frame-done gate waits for its idle flag, jv_pack marks at or before the slice's last MB leaves it, and jv_md marks a dropped slice as its last position passes, all before FRAME_DONE. jv_md asserts that no mark arrives between a frame_begin_i and its verdict.
+
+.. list-table:: jv_md, recovery additions
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - loss_valid_i, loss_ready_o, loss_i
+     - in, out, in
+     - logic, logic, jv_loss_t
+     - the top-level loss-report port, loss_ready_o low in reset and while the four-entry queue is full
+   * - loss_busy_o
+     - out
+     - logic
+     - a report is being taken or widened, jv_mbuf meets no frame-start condition while it is high
+   * - loss_pending_o
+     - out
+     - logic
+     - STATUS.LOSS_BUSY, a report waits in the queue or is being widened
+   * - lost_hdr_o
+     - out
+     - logic
+     - STATUS.LOST_HDR, the lost-header rule is in force
+   * - resend_o
+     - out
+     - logic
+     - set at the verdict of an accepted link frame while the lost-header rule was in force, held until the next frame_begin_i, for jv_pack's header
+   * - band_o
+     - out
+     - jv_band_t
+     - band of the last accepted link frame, for REFRESH_POS
+   * - ev_loss_err_o, ev_loss_intra_o
+     - out
+     - logic
+     - EVENT.LOSS_ERR and EVENT.LOSS_INTRA, one cycle, in the last cycle of a report's widening
+
+jv_md_slice holds jv_md_loss and jv_md_band beside jv_md_refmap. The loss unit's live clears and pending marks go to the map, its intra request to the frame state of jv_md_frame, and the lost-header rule into the set choice of each slice: a link slice whose first job is taken while lost_hdr_o is high uses the default set, as if huff_dflt_i were set. jv_md_frame gives the loss unit and the band, at the verdict of an accepted link frame, whether that frame is coded intra. intra_mb_left_o is high only when the MB is not in column 0 and jv_md_band's left_ok_o allows the left samples of its column. The band is asked for the column of the job that is taken, or else of the job held, so its answer one cycle later belongs to the MB that intra_mb_valid_o offers.
+
+.. list-table:: jv_md_loss
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - desc_i, frame_begin_i, verdict_valid_i, verdict_reject_i
+     - in
+     - 
+     - the shadowed descriptor, the frame start and the verdict
+   * - accept_intra_i
+     - in
+     - logic
+     - with the verdict of an accepted link frame, the frame is coded intra
+   * - loss_valid_i, loss_ready_o, loss_i
+     - in, out, in
+     - logic, logic, jv_loss_t
+     - reports, loss_ready_o low in reset and while the queue is full
+   * - clear_o, clear_all_o
+     - out
+     - jv_rows_t, logic
+     - rows A, or every row, made invalid in the live map
+   * - mark_o
+     - out
+     - jv_rows_t
+     - rows B, or the slice rows of a report on the current frame, ORed into the pending rows
+   * - intra_o
+     - out
+     - logic
+     - sets the intra request
+   * - lost_hdr_o, resend_o, ev_loss_err_o, ev_loss_intra_o, busy_o, pending_o
+     - out
+     - logic
+     - as jv_md's lost_hdr_o, resend_o, ev_loss_err_o, ev_loss_intra_o, loss_busy_o and loss_pending_o
+
+The history holds HIST_LEN = 5 jv_hist_t entries, and beside each the frame's FRAME_NUM and the reciprocal of its slice rows S, m(S) = ceil(2^15 / S), taken from a constant table when the frame enters. floor(t / S) is then (t m(S)) >> 15, which is exact for every t below 256 and S up to 136. An accepted link frame enters at its verdict, and every verdict ages the entries and the last intra frame by one, saturating at 2^15. Between a frame_begin_i and its verdict the ages lag FRAME_NUM by one frame, but no report is placed there. Reports wait in a jv_fifo of LOSS_DEPTH = 4 entries.
+
+The unit takes one report at a time in the steps below, one step per cycle. A report is reserved in a cycle in which the queue is not empty, no report is in hand, no frame is between its frame_begin_i and its verdict (both cycles included), and the cycle does not directly follow the last cycle of another report. busy_o is high from the reserved cycle through the report's last cycle. The report is taken in the next cycle if that cycle meets the same conditions, and otherwise reserved again. Because busy_o was high in the cycle before, jv_mbuf cannot have met a frame-start condition there, so the taking cycle is never a frame-start cycle, and frame_begin_i, which follows a frame-start cycle, keeps a report from being taken in the cycle after one. The cycle left free after each report lets a waiting frame start even while reports arrive at full rate.
+
+.. list-table:: Steps of a report
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 0, reserve
+     - d = FRAME_NUM - f, and for each usable entry whether its FRAME_NUM equals f
+   * - 1, take
+     - the report leaves the queue, the entry k that matches, the outcome flags (history empty, d >= 2^15, d above every usable age, d above the age of the last intra frame), and s S of entry k
+   * - 2, rows
+     - whether s S reaches past the last row, the slice rows [a, b], the outcome, and for a widening the first add through entry k - 1
+   * - per entry g from k - 1 to 0: add, reciprocal, back
+     - a' = max(a - v, 0) and t = min(b + v, R - 1), then q = floor(t / S), then b'' = min(S (q + 1) - 1, R - 1); the add through k - 1 is the rows step itself, and A is kept after entry 1, B after entry 0
+   * - last
+     - the outcome is applied at the edge that ends this cycle
+
+A report therefore takes 4 cycles from its reserved cycle to the edge that applies it, and a slice report on entry k >= 1 that is widened takes 3 k + 3 cycles, 15 for k = 4, within WIDEN_MAX_CYCLES = 16. A report whose transfer completes at edge t with the queue empty and no report in hand is reserved in the cycle that begins at edge t, or one cycle later when that cycle is the free one. From one reservation to the next there are at most 16 cycles, so a report with q reports ahead of it and no frame between is applied by edge t + 16 (q + 1). The map, the pending rows, the intra request, the lost-header rule and the events all take the outcome at the same edge, and a region check requested in a later cycle sees it.
+
+The lost-header rule is set at that edge and cleared at the verdict of the next accepted link frame, whose verdict also sets resend_o. The unit asserts the queue handshake, that loss_ready_o is low exactly while the queue is full, that no report is taken inside a frame's window or without a reserved cycle before it, that frame_begin_i never comes within two cycles of busy_o, that every report is applied within WIDEN_MAX_CYCLES cycles of its reserved cycle, that each quotient is floor(t / S), and that the rows A lie inside B and inside the frame.
 
 .. list-table:: jv_regs, link additions
    :header-rows: 1

@@ -130,14 +130,39 @@ module jv_md_loss
   logic [HIST_LEN-1:0] usable;
   logic [MCU_W-1:0] new_slice_rows;
   logic [VROWS_W-1:0] new_vrows;
+  jv_hist_t new_entry;
 
   assign new_slice_rows = desc_i.rows_per_slice < desc_i.mcu_rows ? desc_i.rows_per_slice
       : desc_i.mcu_rows;
   assign new_vrows = VROWS_W'((MCU_W'(desc_i.vrange) + MCU_W'(MB_SIZE - 1)) >> $clog2(MB_SIZE));
 
+  assign new_entry = '{
+          valid: 1'b1,
+          age: '0,
+          rows: desc_i.mcu_rows,
+          slice_rows: new_slice_rows,
+          vrows: new_vrows,
+          intra: accept_intra_i
+      };
+
   always_comb begin
     for (int e = 0; e < HIST_LEN; e++) begin
       usable[e] = hist_q[e].valid && hist_q[e].age != AGE_MAX;
+    end
+  end
+
+  // history after an accepted link frame, and after any other verdict
+  jv_hist_t [HIST_LEN-1:0] hist_entered;
+  jv_hist_t [HIST_LEN-1:0] hist_aged;
+
+  always_comb begin
+    hist_entered = {hist_q[HIST_LEN-2:0], new_entry};
+    hist_aged = hist_q;
+    for (int e = 0; e < HIST_LEN; e++) begin
+      hist_aged[e].age = age_next(hist_q[e].age);
+      if (e > 0) begin
+        hist_entered[e].age = age_next(hist_q[e-1].age);
+      end
     end
   end
 
@@ -149,27 +174,10 @@ module jv_md_loss
       intra_age_q <= AGE_MAX;
     end else if (verdict_valid_i) begin
       intra_age_q <= link_accept && accept_intra_i ? '0 : age_next(intra_age_q);
+      hist_q <= link_accept ? hist_entered : hist_aged;
       if (link_accept) begin
-        for (int e = 1; e < HIST_LEN; e++) begin
-          hist_q[e] <= hist_q[e-1];
-          hist_q[e].age <= age_next(hist_q[e-1].age);
-          number_q[e] <= number_q[e-1];
-          recip_q[e] <= recip_q[e-1];
-        end
-        hist_q[0] <= '{
-            valid: 1'b1,
-            age: '0,
-            rows: desc_i.mcu_rows,
-            slice_rows: new_slice_rows,
-            vrows: new_vrows,
-            intra: accept_intra_i
-        };
-        number_q[0] <= desc_i.frame_num;
-        recip_q[0] <= RECIP[new_slice_rows[ROW_W-1:0]];
-      end else begin
-        for (int e = 0; e < HIST_LEN; e++) begin
-          hist_q[e].age <= age_next(hist_q[e].age);
-        end
+        number_q <= {number_q[HIST_LEN-2:0], desc_i.frame_num};
+        recip_q  <= {recip_q[HIST_LEN-2:0], RECIP[new_slice_rows[ROW_W-1:0]]};
       end
     end
   end

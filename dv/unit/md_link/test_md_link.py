@@ -21,6 +21,8 @@ if str(MODEL_DIR) not in sys.path:
 from jv_model import huffman, link, records  # noqa: E402
 from jv_model.encoder import Encoder  # noqa: E402
 
+from loss_ref import LossRef, row_mask  # noqa: E402
+
 SEED = int(os.environ.get("JV_SEED", "1"))
 
 DESC_FIELDS = (("mode", 1), ("chroma", 2), ("adapt_en", 1), ("qbank", 1), ("width", 13),
@@ -35,6 +37,9 @@ INFO_FIELDS = (("kind", 3), ("slot", 1), ("mcu_y", 10), ("dflt_set", 1), ("first
                ("first_in_row", 1), ("last_in_row", 1), ("last_in_slice", 1), ("last_in_frame", 1),
                ("mb_type", 2), ("mvd_x", 10), ("mvd_y", 10), ("modes", 8))
 RECON_FIELDS = (("slot", 1), ("buffer", 1), ("mb_x", 10), ("mb_y", 10), ("last_in_frame", 1))
+LOSS_FIELDS = (("frame", 16), ("slice", 9), ("header", 1))
+MAP_ROWS = 136
+WIDEN_MAX_CYCLES = 16
 
 JOB_MCU = 0
 JOB_FILL = 1
@@ -824,3 +829,220 @@ async def test_link_header_abort(dut):
     result = await run.code((48, 32, 1, 0xFFFFFFFF, 40, (0, 0), ()))
     assert result.intra_frame, "the frame after the header parity error is not intra"
     assert int(dut.intra_req_o.value) == 0, "INTRA_REQ after the intra frame"
+
+
+class LossAgent:
+    """Drives the loss-report port of jv_md and counts its events."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.errors = 0
+        self.intras = 0
+        self.refused = 0
+        self.refmap = dut.u_md.u_link.u_slice.u_refmap
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                assert not int(dut.loss_ready_o.value), "loss_ready_o high in reset"
+                continue
+            self.errors += int(dut.ev_loss_err_o.value)
+            self.intras += int(dut.ev_loss_intra_o.value)
+
+    async def send(self, frame, index, header):
+        """Offer one report from a falling edge until an edge transfers it."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.loss_i.value = pack(LOSS_FIELDS, {"frame": frame & 0xFFFF, "slice": index, "header": header})
+        dut.loss_valid_i.value = 1
+        while True:
+            await ReadOnly()
+            ready = int(dut.loss_ready_o.value)
+            await FallingEdge(dut.clk_i)
+            if ready:
+                break
+            self.refused += 1
+        dut.loss_valid_i.value = 0
+
+    async def settle(self):
+        """Cycles from the transfer until the queue is empty and the last report applied."""
+        dut = self.dut
+        cycles = 0
+        while int(dut.loss_pending_o.value):
+            cycles += 1
+            await FallingEdge(dut.clk_i)
+        # a frame may begin two cycles after a cycle with loss_busy_o low, as behind jv_mbuf
+        await ClockCycles(dut.clk_i, 2)
+        await FallingEdge(dut.clk_i)
+        return cycles
+
+    def state(self):
+        return (int(self.refmap.map_q.value), int(self.refmap.pending_q.value), int(self.dut.intra_req_o.value),
+                int(self.dut.lost_hdr_o.value))
+
+
+def expect_outcomes(state, outcomes):
+    """Map, pending rows, intra request and lost-header rule after the outcomes, in order."""
+    live, pending, intra, lost = state
+    for outcome in outcomes:
+        if outcome.clear_all:
+            live = 0
+        elif outcome.clear is not None:
+            live &= ~row_mask(outcome.clear)
+        if outcome.mark is not None:
+            pending |= row_mask(outcome.mark)
+        intra |= outcome.intra
+        lost |= outcome.lost_header
+    return live & ((1 << MAP_ROWS) - 1), pending, intra, lost
+
+
+async def apply_reports(agent, ref, reports, label):
+    """Send reports one at a time and compare each outcome with the reference."""
+    widening = {}
+    for frame, index, header in reports:
+        outcome = ref.place(frame, index, header)
+        before = agent.state()
+        errors, intras = agent.errors, agent.intras
+        await agent.send(frame, index, header)
+        cycles = await agent.settle()
+        after = agent.state()
+        expected = expect_outcomes(before, [outcome])
+        name = f"{label}: report ({frame}, {index}, {header}), {outcome.kind}"
+        assert after == expected, f"{name}: map, pending, INTRA_REQ, LOST_HDR {after}, expected {expected}"
+        assert agent.errors - errors == int(outcome.error), f"{name}: LOSS_ERR events"
+        assert agent.intras - intras == int(outcome.intra), f"{name}: LOSS_INTRA events"
+        assert cycles <= WIDEN_MAX_CYCLES, f"{name}: applied {cycles} cycles after its transfer"
+        widening[outcome.kind] = max(widening.get(outcome.kind, 0), cycles)
+    return widening
+
+
+@cocotb.test()
+async def test_link_loss(dut):
+    """Loss reports placed and widened against the frame history, one at a time and queued."""
+    run = LinkRun(dut, stall=0.0)
+    await run.start()
+    agent = LossAgent(dut)
+    ref = LossRef()
+    bench = run.bench
+
+    # an empty history takes no action
+    widening = await apply_reports(agent, ref, [(0, 0, 0), (0, 0, 1)], "empty history")
+
+    # frames with different slice rows and vertical ranges, one rejected
+    width, height = 48, 128
+    rows = (height + 15) // 16
+    for rows_per_slice, vrange, budget in [(2, 24, 0xFFFFFFFF), (1, 24, 0xFFFFFFFF), (1, 24, 100),
+                                           (3, 40, 0xFFFFFFFF), (2, 16, 0xFFFFFFFF), (1, 8, 0xFFFFFFFF)]:
+        spec = (width, height, rows_per_slice, budget, 40, (0, 0), ())
+        planned = run.plan(spec)
+        planned[0]["vrange_vertical"] = vrange
+        number = run.number
+        result = await run.code(spec, planned=planned)
+        ref.frame(number, not result.rejected, rows, rows_per_slice, vrange, result.intra_frame)
+
+    # a report transferred in the cycle before frame_begin_i, the frame-start cycle of the block,
+    # is taken after the verdict, so it names the new frame as the current one
+    spec = (width, height, 2, 0xFFFFFFFF, 40, (0, 0), ())
+    planned = run.plan(spec)
+    number = run.number
+    before = agent.state()
+    await FallingEdge(dut.clk_i)
+    dut.loss_i.value = pack(LOSS_FIELDS, {"frame": number, "slice": 1, "header": 0})
+    dut.loss_valid_i.value = 1
+    task = cocotb.start_soon(run.code(spec, planned=planned))
+    await ReadOnly()
+    assert int(dut.loss_ready_o.value), "the queue refused the start-cycle report"
+    await FallingEdge(dut.clk_i)
+    dut.loss_valid_i.value = 0
+    await ReadOnly()
+    assert int(dut.frame_begin_i.value), "the frame did not begin in the cycle after the report"
+    await task
+    result = task.result()
+    ref.frame(number, True, rows, 2, 24, result.intra_frame)
+    outcome = ref.place(number, 1, 0)
+    assert outcome.kind == "slice current", f"reference placed the start-cycle report as {outcome.kind}"
+    assert int(dut.loss_pending_o.value) == 0, "the start-cycle report is still pending after the frame"
+    assert agent.errors == 0, "the start-cycle report raised LOSS_ERR"
+    assert agent.state() == expect_outcomes(before, [outcome]), "the start-cycle report's rows"
+
+    # every distance in the history, a rejected frame, a frame not yet started, a slice past the frame
+    current = number
+    reports = [(current, 3, 0), (current - 1, 7, 0), (current - 2, 2, 0), (current - 3, 0, 0),
+               (current - 3, 2, 0), (current - 5, 7, 0), (current - 5, 0, 0), (current - 4, 0, 0),
+               (current + 1, 0, 0), (current + 20000, 1, 1), (current, 4, 0), (current - 1, 8, 0)]
+    widening.update(await apply_reports(agent, ref, reports, "history"))
+
+    # reports at full rate fill the queue, and are applied in order
+    burst = [(current - 1, 2, 0), (current + 3, 0, 0), (current - 3, 1, 0), (current, 0, 0),
+             (current - 2, 5, 0), (current - 5, 6, 0), (current - 4, 3, 0)]
+    before = agent.state()
+    errors = agent.errors
+    outcomes = [ref.place(*report) for report in burst]
+    for report in burst:
+        await agent.send(*report)
+    await agent.settle()
+    assert agent.refused > 0, "the burst never found the queue full"
+    assert agent.state() == expect_outcomes(before, outcomes), "map and pending rows after the burst"
+    assert agent.errors - errors == sum(outcome.error for outcome in outcomes), "LOSS_ERR events of the burst"
+
+    # a slice report older than the history, then a lost header of an earlier frame
+    widening.update(await apply_reports(agent, ref, [(current - 6, 2, 0), (current - 1, 0, 1)], "older"))
+    assert int(dut.intra_req_o.value) == 1 and int(dut.lost_hdr_o.value) == 1, "INTRA_REQ and LOST_HDR"
+
+    # a rejected frame leaves the rule in force
+    number = run.number
+    result = await run.code((width, height, 2, 100, 40, (0, 0), ()))
+    assert result.rejected, "the frame with a budget of 100 was accepted"
+    ref.frame(number, False)
+    assert int(dut.lost_hdr_o.value) == 1, "LOST_HDR after a rejected frame"
+
+    # the next link frame is intra, its slices take the default set and its header resends the set
+    number = run.number
+    run.number += 1
+    desc, frame_records, _ = run.plan((width, height, 2, 0xFFFFFFFF, 40, (0, 0), ()))
+    _, pending, _, _ = agent.state()
+    first = len(bench.commits)
+    assert await bench.frame(desc, number, frame_records), "the frame after the lost header was rejected"
+    ref.frame(number, True, rows, 2, 24, True)
+    assert int(dut.resend_o.value) == 1 and int(dut.lost_hdr_o.value) == 0, "RESEND and LOST_HDR after the frame"
+    assert int(dut.intra_req_o.value) == 0, "INTRA_REQ after the intra frame"
+    assert not any(info["dflt_set"] for info in bench.commits[first:]), (
+        "a slice of the frame that ended the lost-header rule took the default set")
+    live, pending_now, _, _ = agent.state()
+    assert live == ~pending & ((1 << MAP_ROWS) - 1) and pending_now == 0, "map rebuilt from the reports' rows"
+
+    # reports on frames before the intra frame mark nothing, a lost header there still applies the rule
+    widening.update(await apply_reports(agent, ref, [(current, 1, 0), (current - 1, 0, 1), (current - 5, 0, 1)],
+                                        "before intra"))
+    assert int(dut.intra_req_o.value) == 0 and int(dut.lost_hdr_o.value) == 1, "INTRA_REQ and LOST_HDR"
+    number = run.number
+    run.number += 1
+    desc, frame_records, _ = run.plan((width, height, 2, 0xFFFFFFFF, 40, (0, 0), ()))
+    first = len(bench.commits)
+    assert await bench.frame(desc, number, frame_records), "the frame after the rule was rejected"
+    assert int(dut.resend_o.value) == 1 and int(dut.lost_hdr_o.value) == 0, "RESEND and LOST_HDR"
+    assert not any(info["dflt_set"] for info in bench.commits[first:]), "the frame that ended the rule"
+
+    # a lost header reported right after a verdict puts every slice of that frame on the default set
+    number = run.number
+    run.number += 1
+    desc, frame_records, _ = run.plan((width, height, 2, 0xFFFFFFFF, 40, (0, 0), ()))
+    first = len(bench.commits)
+    verdicts = len(bench.verdicts)
+    task = cocotb.start_soon(bench.frame(desc, number, frame_records))
+    while len(bench.verdicts) == verdicts:
+        await FallingEdge(dut.clk_i)
+    await agent.send(current, 0, 1)
+    assert await task, "the last frame was rejected"
+    assert int(dut.resend_o.value) == 0 and int(dut.lost_hdr_o.value) == 1, "RESEND and LOST_HDR"
+    assert all(info["dflt_set"] for info in bench.commits[first:]), (
+        "a slice begun under the lost-header rule took the current set")
+
+    for kind, cycles in sorted(widening.items()):
+        dut._log.info("%s: applied %d cycles after its transfer", kind, cycles)
+    longest = max(widening.values())
+    met = record_metric("md_link_loss_cycles", longest, "cycles", WIDEN_MAX_CYCLES, "<=")
+    assert met, f"a report took {longest} cycles"
