@@ -19,6 +19,7 @@ module jv_pack
     // table set of the frame
     input logic [SET_ID_W-1:0] set_id_i,
     input logic                set_changed_i,
+    input logic                resend_i,
 
     // symbols, with the MB row and the table set of their slice
     input  logic                sym_valid_i,
@@ -177,7 +178,7 @@ module jv_pack
       .grp_tuser_o   (jpeg_tuser)
   );
 
-  // a link frame header carries the code lengths once per table set
+  // a link frame header carries the code lengths once per table set, and again on a resend
   logic carry;
 
   assign carry = !carried_q || set_changed_i;
@@ -203,6 +204,7 @@ module jv_pack
       .frame_num_i  (desc_i.frame_num),
       .set_id_i     (set_id_i),
       .carry_i      (carry),
+      .resend_i     (resend_i),
       .busy_o       (link_busy),
       .done_o       (link_issued),
       .qt_rd_en_o   (link_qt_en),
@@ -409,6 +411,7 @@ module jv_pack
   `JV_ASSERT(header_alone_a, !hdr_busy || !bits_busy)
   `JV_ASSERT(begin_quiet_a, !frame_begin_i || (out_idle && !bits_busy && !hdr_busy && link_idle))
   `JV_ASSERT_NEVER(headers_meet_a, jpeg_busy && link_busy)
+  `JV_ASSERT_NEVER(resend_jpeg_a, resend_i && jpeg_busy)
   `JV_ASSERT_NEVER(lookups_meet_a, link_lk_valid && bits_lk_valid)
   `JV_ASSERT(verdict_once_a, !(hdr_start && (hdr_busy || hdr_issued_q)))
   `JV_ASSERT(frame_done_once_a, !(frame_done_q && frame_over))

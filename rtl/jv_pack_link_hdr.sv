@@ -15,6 +15,7 @@ module jv_pack_link_hdr
     input  logic [FRAME_NUM_W-1:0] frame_num_i,
     input  logic [   SET_ID_W-1:0] set_id_i,
     input  logic                   carry_i,
+    input  logic                   resend_i,
     output logic                   busy_o,
     output logic                   done_o,
 
@@ -147,40 +148,46 @@ module jv_pack_link_hdr
       index_q  <= '0;
       table_q  <= TBL_DC_LUMA;
       symbol_q <= '0;
-      carry_q  <= carry_i;
-    end else if (issue) begin
-      index_q <= index_q + 1'b1;
-      unique case (state_q)
-        LH_LEAD: begin
-          if (index_q == LEAD_LAST) begin
-            state_q <= LH_QT;
-            index_q <= '0;
-          end
-        end
-        LH_QT: begin
-          if (index_q == QT_LAST) begin
-            state_q <= LH_SET;
-            index_q <= '0;
-          end
-        end
-        LH_SET: begin
-          if (index_q == SET_LAST) begin
-            state_q <= carry_q ? LH_LENGTH : LH_IDLE;
-          end
-        end
-        LH_LENGTH: begin
-          symbol_q <= symbol_next;
-          if (table_end) begin
-            symbol_q <= '0;
-            if (table_q == TBL_SIDE) begin
-              state_q <= LH_IDLE;
-            end else begin
-              table_q <= jv_table_e'(table_q + 1'b1);
+      carry_q  <= carry_i || resend_i;
+    end else begin
+      // the resend request may rise after the start, so it is taken up to the set bytes
+      if (resend_i && (state_q == LH_LEAD || state_q == LH_QT)) begin
+        carry_q <= 1'b1;
+      end
+      if (issue) begin
+        index_q <= index_q + 1'b1;
+        unique case (state_q)
+          LH_LEAD: begin
+            if (index_q == LEAD_LAST) begin
+              state_q <= LH_QT;
+              index_q <= '0;
             end
           end
-        end
-        default: state_q <= LH_IDLE;
-      endcase
+          LH_QT: begin
+            if (index_q == QT_LAST) begin
+              state_q <= LH_SET;
+              index_q <= '0;
+            end
+          end
+          LH_SET: begin
+            if (index_q == SET_LAST) begin
+              state_q <= carry_q ? LH_LENGTH : LH_IDLE;
+            end
+          end
+          LH_LENGTH: begin
+            symbol_q <= symbol_next;
+            if (table_end) begin
+              symbol_q <= '0;
+              if (table_q == TBL_SIDE) begin
+                state_q <= LH_IDLE;
+              end else begin
+                table_q <= jv_table_e'(table_q + 1'b1);
+              end
+            end
+          end
+          default: state_q <= LH_IDLE;
+        endcase
+      end
     end
   end
 

@@ -115,13 +115,15 @@ class Frame:
 
     def __init__(self, number, chroma, width, height, table_set, qt, symbols, reject=False,
                  abort_lookup=None, abort_tail=0, abort_delay=0, link=False, rows_per_slice=1,
-                 set_id=0, set_changed=False, header_abort=None, default_set=None):
+                 set_id=0, set_changed=False, header_abort=None, default_set=None, resend=None):
         self.link = link
         self.default_set = default_set
         self.rows_per_slice = rows_per_slice
         self.set_id = set_id
         self.set_changed = set_changed
         self.header_abort = header_abort
+        # cycles from the verdict to the rise of resend_i, None for no resend
+        self.resend = resend
         # decided by the bench from the carried state when the frame starts
         self.carry = None
         self.number = number
@@ -181,6 +183,7 @@ class PackBench:
         self.begin_now = False
         self.verdict_now = None
         self.changed_now = False
+        self.resend_now = False
         self.set_id = 0
         self.carried = False
         self.reset_pipes()
@@ -233,6 +236,7 @@ class PackBench:
         dut.desc_i.value = rng.getrandbits(DESC_BITS)
         dut.set_id_i.value = rng.getrandbits(8)
         dut.set_changed_i.value = 0
+        dut.resend_i.value = 0
 
     def set_frame(self, frame):
         self.frame = frame
@@ -294,6 +298,7 @@ class PackBench:
         dut.bs_tready_i.value = int(rng.random() < self.ready_p)
         dut.set_id_i.value = self.set_id
         dut.set_changed_i.value = int(self.changed_now)
+        dut.resend_i.value = int(self.resend_now)
         dut.frame_begin_i.value = int(self.begin_now)
         if self.verdict_now is None:
             dut.verdict_valid_i.value = 0
@@ -311,6 +316,7 @@ class PackBench:
                 assert not int(getattr(dut, name).value), f"{name} high in reset"
             self.reset_pipes()
             self.carried = False
+            self.resend_now = False
         else:
             self.sample()
         await RisingEdge(dut.clk_i)
@@ -447,6 +453,8 @@ class PackBench:
         self.begin_now = True
         await self.step()
         self.begin_now = False
+        # a resend request of the previous frame is held through frame_begin_i
+        self.resend_now = False
         # the set of the frame, valid from the cycle after frame_begin_i, which may announce a change
         self.set_id = frame.set_id
         self.changed_now = frame.set_changed
@@ -454,8 +462,11 @@ class PackBench:
             self.carried = False
         await self.step()
         self.changed_now = False
+        if frame.resend is not None:
+            assert frame.link and not frame.reject, "a resend comes only with an accepted link frame"
         if frame.link:
-            frame.carry = not self.carried
+            # a resend header carries the lengths and counts as one that carried the set
+            frame.carry = not self.carried or frame.resend is not None
             if not frame.reject:
                 self.carried = True
         self.perr_lookup = frame.abort_lookup
@@ -467,9 +478,14 @@ class PackBench:
         for _ in range(rng.randint(1, 4)):
             await self.step()
         self.verdict_now = frame.reject
+        self.resend_now = frame.resend == 0
         verdict_cycle = self.cycle
         await self.step()
         self.verdict_now = None
+        if frame.resend is not None:
+            for _ in range(frame.resend - 1):
+                await self.step()
+            self.resend_now = True
         self.events["verdict"] = verdict_cycle
         if frame.reject:
             for _ in range(100):
@@ -971,6 +987,49 @@ async def test_link_headers(dut):
             assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
             assert len(header) == (557 if frame.carry else 145), f"frame {number}: {len(header)} header bytes"
     assert carried == [True, False, True, False, True, False, True, True, False], carried
+
+
+@cocotb.test()
+async def test_link_resend(dut):
+    """A resend request makes a link header carry the code lengths of an unchanged set.
+
+    The request rises in the verdict cycle or some cycles later, meets a set change, a rejected frame and a JPEG
+    frame, and a resent header counts as one that carried the set.
+    """
+    bench, rng = await begin(dut, 15)
+    start_watchdog(dut.clk_i, 400000)
+    default = link_default_set()
+    built = link_random_set(rng)
+    # (table set, identifier, set_changed_i, cycles from the verdict to resend_i, rejected, JPEG frame)
+    plan = [(default, 0, False, None, False, False), (default, 0, False, 0, False, False),
+            (default, 0, False, None, False, False), (default, 0, False, 1, False, False),
+            (default, 0, False, None, False, False), (built, 6, True, 0, False, False),
+            (built, 6, False, None, False, False), (built, 6, False, 60, False, False),
+            (built, 6, False, None, True, False), (built, 6, False, None, False, False),
+            (built, 6, False, 1, False, False), (built, 6, False, None, False, True),
+            (built, 6, False, None, False, False), (built, 6, False, 0, False, False),
+            (built, 6, False, 0, False, False)]
+    carried = []
+    for number, (table_set, set_id, changed, resend, reject, jpeg) in enumerate(plan):
+        bench.ready_p = rng.choice((1.0, 0.5))
+        bench.gap = rng.choice((0.0, 0.3))
+        if jpeg:
+            width, height = frame_geometry(rng, ref.CF_420, 3, 2)
+            symbols = random_symbols(rng, table_set, ref.mcu_rows(ref.CF_420, height),
+                                     ref.mcu_columns(ref.CF_420, width), 1, max_syms=3)
+            frame = Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols,
+                          set_id=set_id, set_changed=changed)
+        else:
+            frame = link_frame(rng, number, table_set, set_id, 3, 3, max_syms=4, reject=reject,
+                               set_changed=changed, resend=resend)
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        if frame.link and not reject:
+            carried.append(frame.carry)
+            header = bench.packets[0][1]
+            assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
+            assert len(header) == (557 if frame.carry else 145), f"frame {number}: {len(header)} header bytes"
+    assert carried == [True, True, False, True, False, True, False, True, False, True, False, True, True], carried
 
 
 @cocotb.test()
