@@ -192,6 +192,8 @@ package jv_pkg;
   localparam int unsigned REFRESH_W = 8;
   localparam int unsigned RANGE_W = 8;
   localparam int unsigned VRANGE_VERTICAL_LSB = 16;
+  localparam int unsigned REFRESH_POS_FIRST_W = 8;
+  localparam int unsigned REFRESH_POS_BAND_BIT = 8;
 
   typedef enum logic [0:0] {
     MODE_JPEG = 1'b0,

@@ -19,10 +19,13 @@ module jv_regs
     output logic                                  apb_pready_o,
     output logic                                  apb_pslverr_o,
     input  logic                                  loss_valid_i,
-    output logic                                  loss_ready_o,
-    input  logic      [   LOSS_FW-1:0]            loss_frame_i,
-    input  logic      [   LOSS_SW-1:0]            loss_slice_i,
-    input  logic                                  loss_header_i,
+    input  logic                                  loss_ready_i,
+    input  logic                                  loss_pending_i,
+    input  logic                                  lost_hdr_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the band's sequence number is not visible at the registers
+    input  jv_band_t                              band_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  irq_o,
     output logic                                  init_done_o,
     output logic                                  sweep_valid_o,
@@ -184,7 +187,15 @@ module jv_regs
       end
       REG_STATUS:
       read_data = APB_DW'({
-        intra_req_i, ref_buf_i, cur_set_i, set_pending_i, build_busy_i, frame_open_i, init_ready
+        loss_pending_i,
+        lost_hdr_i,
+        intra_req_i,
+        ref_buf_i,
+        cur_set_i,
+        set_pending_i,
+        build_busy_i,
+        frame_open_i,
+        init_ready
       });
       REG_EVENT: read_data = APB_DW'(event_q);
       REG_IRQ_EN: read_data = APB_DW'(irq_en_q);
@@ -198,6 +209,10 @@ module jv_regs
       REG_SLICE_BYTES_MAX: read_data = slice_bytes_max_q;
       REG_BUILD_CYCLES: read_data = build_cycles_q;
       REG_FB_BOUND: read_data = fb_bound_q;
+      REG_REFRESH_POS: begin
+        read_data[REFRESH_POS_FIRST_W-1:0] = band_i.first[REFRESH_POS_FIRST_W-1:0];
+        read_data[REFRESH_POS_BAND_BIT] = band_i.band;
+      end
       default: begin
         hit = 1'b0;
         if (is_cnt) begin
@@ -384,12 +399,11 @@ module jv_regs
     end
   end
 
-  // events and loss reports
+  // events, a loss report counted at its transfer
   logic loss_fire;
   jv_event_t events;
 
-  assign loss_ready_o = init_done_o;
-  assign loss_fire = loss_valid_i && loss_ready_o;
+  assign loss_fire = loss_valid_i && loss_ready_i;
 
   always_comb begin
     events = event_i;
@@ -525,7 +539,8 @@ module jv_regs
   `JV_ASSERT(apb_end_a, complete |=> !apb_penable_i)
   `JV_ASSERT_NEVER(ready_idle_a, apb_pready_o && !access)
   `JV_ASSERT_NEVER(sweep_commit_a, sweep_active_q && qt_commit)
-  `JV_ASSERT_HS(loss_hs_a, loss_valid_i, loss_ready_o, {loss_frame_i, loss_slice_i, loss_header_i})
+  `JV_ASSERT_NEVER(loss_init_a, loss_fire && !init_done_o)
+  `JV_ASSERT_NEVER(refresh_first_a, |band_i.first[MCU_W-1:REFRESH_POS_FIRST_W])
   `JV_ASSERT_KNOWN(pready_known_a, apb_pready_o)
   `JV_ASSERT_KNOWN(irq_known_a, irq_o)
 

@@ -26,6 +26,7 @@
 #define JV_REG_SLICE_BYTES_MAX 0x088u
 #define JV_REG_BUILD_CYCLES    0x08Cu
 #define JV_REG_FB_BOUND        0x090u
+#define JV_REG_REFRESH_POS     0x094u
 #define JV_REG_QT(bank, table, k) \
   (0x400u + 4u * (128u * (uint32_t)(bank) + 64u * (uint32_t)(table) + (uint32_t)(k)))
 
@@ -66,6 +67,12 @@
 #define JV_CUR_SET_HALF1       2u
 #define JV_STATUS_REF_BUF      (1u << 6)
 #define JV_STATUS_INTRA_REQ    (1u << 7)
+#define JV_STATUS_LOST_HDR     (1u << 8)
+#define JV_STATUS_LOSS_BUSY    (1u << 9)
+
+/* REFRESH_POS fields */
+#define JV_REFRESH_POS_FIRST_MASK 0xFFu
+#define JV_REFRESH_POS_BAND    (1u << 8)
 
 /* reference buffer fields: base in units of 256 bytes, stride of 256, chroma offset of 128 */
 #define JV_REF_BASE(address)   ((uint32_t)((address) >> 8))
@@ -86,7 +93,9 @@ enum jv_event {
   JV_EV_FRAME_DONE = 9,
   JV_EV_BUILD_DONE = 10,
   JV_EV_AXI_ERR    = 11,
-  JV_EV_COUNT      = 12
+  JV_EV_LOSS_ERR   = 12,
+  JV_EV_LOSS_INTRA = 13,
+  JV_EV_COUNT      = 14
 };
 
 #define JV_EVENT_MASK          ((1u << JV_EV_COUNT) - 1u)

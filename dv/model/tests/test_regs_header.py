@@ -22,6 +22,9 @@ int main(void) {
   printf("%u %u %u %u %u\n", JV_ID_VALUE, JV_CTRL_ADAPT | JV_CTRL_QBANK | (JV_CHROMA_422 << JV_CTRL_CHROMA_SHIFT),
          JV_SIZE(4096, 2176), JV_STATUS_BUILD_BUSY, JV_STATUS_CUR_SET_MASK);
   printf("%u %u %u %u\n", JV_EV_PARITY, JV_EV_REJECT, JV_EV_FRAME_DONE, JV_EV_BUILD_DONE);
+  printf("%u %u %u %u %u\n", JV_REG_REFRESH_POS, JV_REG_CNT(JV_EV_LOSS_ERR), JV_REG_CNT(JV_EV_LOSS_INTRA),
+         JV_EV_COUNT, JV_EVENT_MASK);
+  printf("%u %u %u %u\n", JV_STATUS_LOST_HDR, JV_STATUS_LOSS_BUSY, JV_REFRESH_POS_FIRST_MASK, JV_REFRESH_POS_BAND);
   return 0;
 }
 """
@@ -44,3 +47,7 @@ def test_header_matches_register_map(build_dir):
     assert lines[5] == [regs.ID_VALUE, regs.ctrl(chroma=2, adapt=True, qbank=1), regs.size(4096, 2176),
                         regs.STATUS_BUILD_BUSY, regs.STATUS_CUR_SET_MASK]
     assert lines[6] == [regs.EVENT_BIT[name] for name in ("PARITY", "REJECT", "FRAME_DONE", "BUILD_DONE")]
+    assert lines[7] == [regs.REFRESH_POS, regs.cnt_addr("LOSS_ERR"), regs.cnt_addr("LOSS_INTRA"), regs.NUM_EVENTS,
+                        regs.EVENT_MASK]
+    assert lines[8] == [regs.STATUS_LOST_HDR, regs.STATUS_LOSS_BUSY, regs.REFRESH_POS_FIRST_MASK,
+                        regs.REFRESH_POS_BAND]
