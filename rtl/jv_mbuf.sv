@@ -18,6 +18,7 @@ module jv_mbuf
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  frame_begin_i,
     input  logic                  build_busy_i,
+    input  logic                  loss_busy_i,
     input  logic                  frame_done_i,
     input  logic                  verdict_valid_i,
     input  logic                  verdict_reject_i,
@@ -306,7 +307,7 @@ module jv_mbuf
             end
           end else if (head_valid && frame_state_q == FRAME_IDLE) begin
             if (head_sof) begin
-              start_frame = !frame_open_q && !build_busy_i;
+              start_frame = !frame_open_q && !build_busy_i && !loss_busy_i;
             end else begin
               take_header = 1'b1;
               ev_extra = 1'b1;
@@ -630,7 +631,8 @@ module jv_mbuf
   `JV_ASSERT_NEVER(gate_port_a, accept && phase_q == PHASE_SAMPLE && final_beat && !can_complete)
   `JV_ASSERT_NEVER(held_phase_a, hdr_q && phase_q != PHASE_HEADER)
   `JV_ASSERT_NEVER(sample_push_a, push && phase_d == PHASE_SAMPLE)
-  `JV_ASSERT_NEVER(start_open_a, start_frame && (frame_open_q || build_busy_i || !init_done_i))
+  `JV_ASSERT_NEVER(start_open_a,
+                   start_frame && (frame_open_q || build_busy_i || loss_busy_i || !init_done_i))
   `JV_ASSERT_NEVER(verdict_stray_a, verdict_valid_i && frame_state_q != FRAME_WAIT)
   `JV_ASSERT_NEVER(verdict_early_a, verdict_valid_i && (frame_begin_i || geometry_q))
   `JV_ASSERT_NEVER(ready_reset_a, rec_tready_o && !init_done_i)
