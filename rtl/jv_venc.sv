@@ -175,6 +175,18 @@ module jv_venc
   logic                                            ref_buf;
   logic                                            intra_req;
 
+  // loss reports and refresh
+  jv_loss_t                                        loss;
+  logic                                            loss_valid;
+  logic                                            loss_ready;
+  logic                                            loss_busy;
+  logic                                            loss_pending;
+  logic                                            lost_hdr;
+  logic                                            resend;
+  jv_band_t                                        band;
+  logic                                            ev_loss_err;
+  logic                                            ev_loss_intra;
+
   // invalid rows and the table set of each slice
   jv_rows_t                                        pack_lost;
   logic                                            huff_new_dflt;
@@ -259,7 +271,16 @@ module jv_venc
     events[EV_FRAME_DONE] = ev_frame_done;
     events[EV_BUILD_DONE] = ev_build_done;
     events[EV_AXI_ERR]    = ev_axi_err;
+    events[EV_LOSS_ERR]   = ev_loss_err;
+    events[EV_LOSS_INTRA] = ev_loss_intra;
   end
+
+  // reports wait for the end of the reset sweep like every other port
+  assign loss.frame   = loss_frame_i;
+  assign loss.slice   = loss_slice_i;
+  assign loss.header  = loss_header_i;
+  assign loss_valid   = loss_valid_i && init_done;
+  assign loss_ready_o = loss_ready && init_done;
 
   jv_regs u_regs (
       .clk_i               (clk_i),
@@ -275,10 +296,10 @@ module jv_venc
       .apb_pready_o        (apb_pready_o),
       .apb_pslverr_o       (apb_pslverr_o),
       .loss_valid_i        (loss_valid_i),
-      .loss_ready_o        (loss_ready_o),
-      .loss_frame_i        (loss_frame_i),
-      .loss_slice_i        (loss_slice_i),
-      .loss_header_i       (loss_header_i),
+      .loss_ready_i        (loss_ready_o),
+      .loss_pending_i      (loss_pending),
+      .lost_hdr_i          (lost_hdr),
+      .band_i              (band),
       .irq_o               (irq_o),
       .init_done_o         (init_done),
       .sweep_valid_o       (sweep_valid),
@@ -330,6 +351,7 @@ module jv_venc
       .desc_i          (desc),
       .frame_begin_i   (frame_begin),
       .build_busy_i    (build_busy),
+      .loss_busy_i     (loss_busy),
       .frame_done_i    (frame_done),
       .verdict_valid_i (verdict_valid),
       .verdict_reject_i(verdict_reject),
@@ -442,7 +464,17 @@ module jv_venc
       .ev_reject_o       (ev_reject),
       .ev_fallback_o     (ev_fallback),
       .ref_buf_o         (ref_buf),
-      .intra_req_o       (intra_req)
+      .intra_req_o       (intra_req),
+      .loss_valid_i      (loss_valid),
+      .loss_ready_o      (loss_ready),
+      .loss_i            (loss),
+      .loss_busy_o       (loss_busy),
+      .loss_pending_o    (loss_pending),
+      .lost_hdr_o        (lost_hdr),
+      .resend_o          (resend),
+      .band_o            (band),
+      .ev_loss_err_o     (ev_loss_err),
+      .ev_loss_intra_o   (ev_loss_intra)
   );
 
   jv_xfm u_xfm (
@@ -637,6 +669,7 @@ module jv_venc
       .qt_rd_data_i       (qt_rd_data),
       .set_id_i           (set_id),
       .set_changed_i      (set_changed),
+      .resend_i           (resend),
       .bs_tvalid_o        (bs_tvalid_o),
       .bs_tready_i        (bs_tready_i),
       .bs_tdata_o         (bs_tdata_o),
@@ -694,6 +727,7 @@ module jv_venc
   end
 
   `JV_ASSERT_HS(rec_in_hs_a, rec_tvalid_i, rec_tready_o, {rec_tdata_i, rec_tlast_i})
+  `JV_ASSERT_HS(loss_hs_a, loss_valid_i, loss_ready_o, {loss_frame_i, loss_slice_i, loss_header_i})
   `JV_ASSERT_HS(bs_out_hs_a, bs_tvalid_o, bs_tready_i, {bs_tdata_o, bs_tkeep_o, bs_tlast_o,
                                                         bs_tuser_o})
   `JV_ASSERT_NEVER(done_overlap_a, done_wait_q && pack_frame_done)
