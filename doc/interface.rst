@@ -353,7 +353,7 @@ Record acceptance
 
 Once reset has ended, a header beat is accepted whenever no earlier header is held. A header that cannot proceed at once is held, and ``rec_tready_o`` stays low until it proceeds. The sample beats of a record are then accepted one per cycle unless the block stalls, and the next header can follow the TLAST beat in the next cycle. A record at the next MCU position of the open frame needs one of two record slots, and a slot is freed when its samples have been read into the transform. Backpressure at the bitstream output stalls the block stage by stage back to the record input, and no record is dropped.
 
-A frame starts in the cycle after the first cycle in which a header with sof set is accepted or held, and STATUS.FRAME_OPEN and STATUS.BUILD_BUSY are both low. That next cycle is the frame-start cycle. STATUS.FRAME_OPEN rises in it, and at its end the registers are copied into the frame's shadow and FRAME_NUM takes the frame's number. The records of the frame, the first one included, are checked against the shadow once the frame-start check of the specification, section "Rate guard", has passed, so the first sample beat is accepted only after that check. A header without sof that arrives before the first frame after reset, after the last MCU position of its frame, or after its frame was rejected or ended by a parity error, is accepted and its record discarded at once.
+A frame starts in the cycle after the first cycle in which a header with sof set is accepted or held, STATUS.FRAME_OPEN and STATUS.BUILD_BUSY are both low, and no loss report is being widened (specification, section "Recovery"). That next cycle is the frame-start cycle. STATUS.FRAME_OPEN rises in it, and at its end the registers are copied into the frame's shadow and FRAME_NUM takes the frame's number. The records of the frame, the first one included, are checked against the shadow once the frame-start check of the specification, section "Rate guard", has passed, so the first sample beat is accepted only after that check. A header without sof that arrives before the first frame after reset, after the last MCU position of its frame, or after its frame was rejected or ended by a parity error, is accepted and its record discarded at once.
 
 While the next MCU position of the open frame is the last of its slice, no beat is accepted, other than the remaining beats of a record already being discarded, until the frame-header packet has left, every earlier MCU of the frame has passed the mode decision, and at most one of them is still being turned into symbols. The whole record is held, not only its last beat, because a short record can end on any beat. This gate keeps the time from the acceptance of a slice's last record to its TLAST within the target of 1,200 cycles, which ``make test`` checks in the suites top_regs and top_review.
 

@@ -39,6 +39,8 @@ Top-level wiring
 
 jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_huff and jv_pack, and connects them by name as below. The events of all units are gathered into one jv_event_t for jv_regs.
 
+The loss-report input is served by jv_md, whose loss_ready_o drives the top-level loss_ready_o. jv_venc ANDs both loss_valid_i towards jv_md and loss_ready_o with init_done_o, so no report is transferred before the reset sweep has ended, and jv_regs sees the same transfer as the port. jv_md's loss_busy_o goes to jv_mbuf, its resend_o to jv_pack, and its loss_pending_o, lost_hdr_o, band_o, ev_loss_err_o and ev_loss_intra_o to jv_regs.
+
 .. list-table:: jv_regs
    :header-rows: 1
 
@@ -46,10 +48,14 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
      - dir
      - type
      - description
-   * - apb_*, loss_*, irq_o
+   * - apb_*, irq_o
      - 
      - 
      - the top-level ports of the same names
+   * - loss_valid_i, loss_ready_i
+     - in
+     - logic
+     - the top-level loss_valid_i and loss_ready_o, a transfer raises EVENT.LOSS at its edge
    * - axi_bvalid_i, axi_bready_o, axi_bresp_i
      - in, out, in
      - 
@@ -118,6 +124,14 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
      - in
      - logic, logic, jv_set_e
      - status from jv_huff
+   * - loss_pending_i, lost_hdr_i
+     - in
+     - logic
+     - STATUS.LOSS_BUSY and STATUS.LOST_HDR from jv_md
+   * - band_i
+     - in
+     - jv_band_t
+     - band of the last accepted link frame from jv_md, read as REFRESH_POS (first in FIRST, band in BAND), first always below 256
 
 .. list-table:: jv_mbuf
    :header-rows: 1
@@ -150,6 +164,10 @@ jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_hu
      - in
      - logic
      - from jv_huff, a frame cannot start while it is high
+   * - loss_busy_i
+     - in
+     - logic
+     - from jv_md, a loss report is being widened and a frame cannot start while it is high
    * - frame_done_i
      - in
      - logic
@@ -420,6 +438,10 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
      - in
      - [SET_ID_W-1:0], logic
      - from jv_huff, the identifier written into the link frame header and into each slice header whose first symbol has sym_dflt_i low, and the pulse after which the next link frame header carries the code lengths
+   * - resend_i
+     - in
+     - logic
+     - from jv_md, the link frame header carries the code lengths even when the set has not changed. It is taken from the verdict cycle until the header issues byte 139, at least 139 cycles later, and is low during a JPEG frame header
    * - sym_valid_i, sym_ready_o, sym_i, sym_row_i, sym_dflt_i
      - 
      - 
@@ -765,4 +787,4 @@ Every mark of a link frame reaches the map before the next frame starts. jv_recw
 
 The current set changes only at a frame start, so after a parity error a look-up with lk_dflt_i low still reads the half that the open frame started with, and new_dflt_o moves only the slices that start afterwards to the default set.
 
-jv_md's coefficient slot writes and jv_sym's symbol stream carry the link MB through jv_mcu_info_t (mb_type, mvd_x, mvd_y, modes, mcu_y, dflt_set). jv_pack keeps whether a link frame header has carried the current set, cleared by set_changed_o, and reads code lengths for the header through its look-up port. A slice header waits for the slice's first symbol, whose sym_dflt_i names the slice's set. After a failing look-up of MB data, jv_pack drops that symbol's bits and those of every later symbol of the slice, still reports their MCUs and closes the slice at its SK_ROW_END with padding, length and CRC. A slice of dropped MBs alone therefore leaves with length 0.
+jv_md's coefficient slot writes and jv_sym's symbol stream carry the link MB through jv_mcu_info_t (mb_type, mvd_x, mvd_y, modes, mcu_y, dflt_set). jv_pack keeps whether a link frame header has carried the current set, cleared by set_changed_o, and reads code lengths for the header through its look-up port. A header that carries them because of resend_i counts as one that carried the set. A slice header waits for the slice's first symbol, whose sym_dflt_i names the slice's set. After a failing look-up of MB data, jv_pack drops that symbol's bits and those of every later symbol of the slice, still reports their MCUs and closes the slice at its SK_ROW_END with padding, length and CRC. A slice of dropped MBs alone therefore leaves with length 0.
