@@ -7,8 +7,8 @@ from venc_agents import LossReport, cycles_now
 from venc_env import ANNEX_K_CHROMA, ANNEX_K_LUMA, EVENT_BIT, FrameSpec, VencTest, regs
 
 RO_REGISTERS = [regs.ID, regs.STATUS, regs.FRAME_NUM, regs.SLICE_BITS, regs.SLICE_BYTES,
-                regs.BUILD_CYCLES, regs.FB_BOUND]
-UNMAPPED = [0x070, 0x074, 0x07C, 0x094, 0x098, 0x100, 0x200, 0x3FC]
+                regs.BUILD_CYCLES, regs.FB_BOUND, regs.REFRESH_POS]
+UNMAPPED = [0x078, 0x07C, 0x098, 0x100, 0x200, 0x3FC]
 MISALIGNED = [0x001, 0x006, 0x007, 0x025, 0x082, 0x401, 0x7FF]
 
 
@@ -144,7 +144,10 @@ class RegisterAccess(VencTest):
 
 @pyuvm.test()
 class LossReports(VencTest):
-    """Loss reports are accepted in every cycle, counted, flagged, and one meets a frame start."""
+    """Loss reports are accepted, counted and flagged, show in STATUS.LOSS_BUSY, and a burst meets a frame start.
+
+    Only JPEG frames run, so the history is empty and a report has no outcome but EVENT.LOSS.
+    """
 
     watchdog_cycles = 120_000
 
@@ -170,15 +173,22 @@ class LossReports(VencTest):
         before = len(self.loss.accepted)
         self.loss.send(burst)
         await ClockCycles(self.dut.clk, 20)
+        status = await self.status()
+        assert status & regs.STATUS_LOSS_BUSY, f"STATUS.LOSS_BUSY clear during a burst of reports: 0x{status:08x}"
         spec = FrameSpec(32, 16, 1, rows_per_slice=1, rng=self.np_rng, qtables=banks[0])
         result, first = await self.run_frame(spec, wait=False)
         await self.bs.wait_packets(first + 1)
         header_cycle = self.bs.packets[first].first_cycle
         await self.loss.idle()
         cycles = [cycle for cycle, _ in self.loss.accepted[before:]]
-        assert cycles[-1] - cycles[0] == len(cycles) - 1, "loss_ready dropped during the burst"
+        assert len(cycles) == len(burst), f"{len(cycles)} of {len(burst)} reports accepted"
         assert cycles[0] < header_cycle - 2 and cycles[-1] > header_cycle, \
             f"burst {cycles[0]}..{cycles[-1]} does not span the frame start before cycle {header_cycle}"
+        # at most four reports are ahead of the last one, and each is applied within 16 cycles
+        await ClockCycles(self.dut.clk, 100)
+        status = await self.status()
+        assert not status & (regs.STATUS_LOSS_BUSY | regs.STATUS_LOST_HDR), \
+            f"STATUS 0x{status:08x} after the reports were applied, with no link frame in the history"
         await self.finish_frame(result, first)
         await self.check_events(extra={"LOSS": len(burst)})
 
