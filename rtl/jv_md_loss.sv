@@ -313,27 +313,28 @@ module jv_md_loss
   end
 
   // widening through entry g: add, reciprocal, and back to the end of the slice
-  logic [IDX_W-1:0] step_q;
-  logic [IDX_W-1:0] step_index;
-  logic [ROW_W-1:0] low_q;
-  logic [ROW_W-1:0] high_q;
-  logic [ROW_W-1:0] step_low;
-  logic [ROW_W-1:0] step_high;
-  logic [ROW_W-1:0] step_vrows;
-  logic [ROW_W:0] add_high;
-  logic [ROW_W-1:0] low_next;
-  logic [ROW_W-1:0] dilated_q;
-  logic [ROW_W-1:0] quotient_q;
+  logic [ IDX_W-1:0] step_q;
+  logic [ IDX_W-1:0] step_index;
+  logic [ ROW_W-1:0] low_q;
+  logic [ ROW_W-1:0] high_q;
+  logic [ ROW_W-1:0] step_low;
+  logic [ SUM_W-1:0] step_high;
+  logic [ ROW_W-1:0] step_vrows;
+  logic [ SUM_W-1:0] add_high;
+  logic [ ROW_W-1:0] low_next;
+  logic [ ROW_W-1:0] dilated_q;
+  logic [ ROW_W-1:0] quotient_q;
   logic [QUOT_W-1:0] product;
-  logic [END_W-1:0] back_end;
-  logic [ROW_W-1:0] back_high;
+  logic [ END_W-1:0] back_end;
+  logic [ ROW_W-1:0] back_high;
 
   // the first step starts from the slice rows in the same cycle
   assign step_index = state_q != L_ROWS ? step_q : index_q == '0 ? '0 : index_q - 1'b1;
   assign step_low = state_q == L_ROWS ? slice_first : low_q;
-  assign step_high = state_q == L_ROWS ? slice_last : high_q;
+  // b + v is clamped once, so the first step adds v to the unclamped slice end
+  assign step_high = state_q == L_ROWS ? slice_end : SUM_W'(high_q);
   assign step_vrows = ROW_W'(hist_q[step_index].vrows);
-  assign add_high = (ROW_W + 1)'(step_high) + (ROW_W + 1)'(step_vrows);
+  assign add_high = step_high + SUM_W'(step_vrows);
   assign low_next = step_low > step_vrows ? step_low - step_vrows : '0;
 
   assign product = QUOT_W'(dilated_q) * QUOT_W'(recip_q[step_q]);
@@ -394,11 +395,11 @@ module jv_md_loss
         mark_last_q <= slice_last;
         step_q <= step_index;
         low_q <= low_next;
-        dilated_q <= add_high > (ROW_W + 1)'(last_row_q) ? last_row_q : ROW_W'(add_high);
+        dilated_q <= add_high > SUM_W'(last_row_q) ? last_row_q : ROW_W'(add_high);
       end
       L_ADD: begin
         low_q <= low_next;
-        dilated_q <= add_high > (ROW_W + 1)'(last_row_q) ? last_row_q : ROW_W'(add_high);
+        dilated_q <= add_high > SUM_W'(last_row_q) ? last_row_q : ROW_W'(add_high);
       end
       L_RECIP: begin
         quotient_q <= ROW_W'(product >> RECIP_SHIFT);
