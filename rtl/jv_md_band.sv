@@ -54,35 +54,28 @@ module jv_md_band
   endfunction
 
   // band of the accepted frame
-  // the band start is taken from the previous frame's end, which is already registered, so
-  // only the wrap compare and the end sum depend on this cycle's inputs
+  // the previous band end is kept in a register, so only the wrap compare, the end sum and
+  // its clamp depend on the inputs of the begin_i cycle
   jv_band_t band_q;
   logic restart_q;
   logic rule_off_q;
   logic [MCU_W-1:0] next_q;
-  logic [SEQ_W-1:0] seq_next;
   logic every;
   logic wrap;
   logic [MCU_W-1:0] first;
-  logic [MCU_W-1:0] end_wrap;
-  logic [MCU_W-1:0] end_step;
+  logic [MCU_W-1:0] end_sum;
+  logic [MCU_W-1:0] band_end;
   logic [COLS-1:0] hit;
 
-  assign seq_next = band_q.seq + 1'b1;
   assign every = intra_i || width_i == '0;
   assign wrap = restart_q || next_q >= cols_i;
   assign first = wrap ? '0 : next_q;
-  assign end_wrap = MCU_W'(width_i);
-  assign end_step = next_q + MCU_W'(width_i);
+  assign end_sum = wrap ? MCU_W'(width_i) : next_q + MCU_W'(width_i);
+  assign band_end = end_sum < cols_i ? end_sum : cols_i;
 
   always_comb begin
     for (int x = 0; x < COLS; x++) begin
-      if (wrap) begin
-        hit[x] = MCU_W'(x) < end_wrap;
-      end else begin
-        hit[x] = MCU_W'(x) >= next_q && MCU_W'(x) < end_step;
-      end
-      hit[x] = every || (hit[x] && MCU_W'(x) < cols_i);
+      hit[x] = every || (MCU_W'(x) >= first && MCU_W'(x) < band_end);
     end
   end
 
@@ -95,49 +88,51 @@ module jv_md_band
     end else if (begin_i) begin
       band_q.band <= !every;
       band_q.first <= first;
-      band_q.seq <= seq_next;
+      band_q.seq <= band_q.seq + 1'b1;
       restart_q <= every;
       rule_off_q <= width_i == '0;
-      next_q <= wrap ? end_wrap : end_step;
+      next_q <= end_sum;
     end
   end
 
   assign band_o = band_q;
 
   // refresh records
+  // R_cur differs from R_ref only in the band of the current frame, where it holds that frame's
+  // sequence number, so R_cur is kept as R_ref and one band flag per column
   logic [COLS-1:0][SEQ_W-1:0] ref_q;
-  logic [COLS-1:0][SEQ_W-1:0] cur_q;
+  logic [COLS-1:0] fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_q <= '0;
-      cur_q <= '0;
+      ref_q   <= '0;
+      fresh_q <= '0;
     end else if (begin_i) begin
-      ref_q <= cur_q;
       for (int x = 0; x < COLS; x++) begin
-        if (hit[x]) begin
-          cur_q[x] <= seq_next;
+        if (fresh_q[x]) begin
+          ref_q[x] <= band_q.seq;
         end
       end
+      fresh_q <= hit;
     end
   end
 
   logic [ COL_SPAN-1:0][SEQ_W-1:0] ref_span;
-  logic [ COL_SPAN-1:0][SEQ_W-1:0] cur_span;
+  logic [ COL_SPAN-1:0]            fresh_span;
   logic [PAIR_SPAN-1:0][SEQ_W-1:0] ref_even;
   logic [PAIR_SPAN-1:0][SEQ_W-1:0] ref_odd;
-  logic [PAIR_SPAN-1:0][SEQ_W-1:0] cur_even;
-  logic [PAIR_SPAN-1:0][SEQ_W-1:0] cur_odd;
+  logic [PAIR_SPAN-1:0]            fresh_even;
+  logic [PAIR_SPAN-1:0]            fresh_odd;
 
-  assign ref_span = SPAN_BITS'(ref_q);
-  assign cur_span = SPAN_BITS'(cur_q);
+  assign ref_span   = SPAN_BITS'(ref_q);
+  assign fresh_span = COL_SPAN'(fresh_q);
 
   always_comb begin
     for (int j = 0; j < PAIR_SPAN; j++) begin
-      ref_even[j] = ref_span[2*j];
-      ref_odd[j]  = ref_span[2*j+1];
-      cur_even[j] = cur_span[2*j];
-      cur_odd[j]  = cur_span[2*j+1];
+      ref_even[j]   = ref_span[2*j];
+      ref_odd[j]    = ref_span[2*j+1];
+      fresh_even[j] = fresh_span[2*j];
+      fresh_odd[j]  = fresh_span[2*j+1];
     end
   end
 
@@ -177,18 +172,20 @@ module jv_md_band
   logic [SEQ_W-1:0] even_ref;
   logic [SEQ_W-1:0] odd_ref;
   logic [SEQ_W-1:0] own_ref;
+  logic own_fresh;
   logic [SEQ_W-1:0] own_cur;
   logic even_ok;
   logic odd_ok;
 
   assign even_col = s1_left_q[0] ? s1_right_q : s1_left_q;
-  assign odd_col  = s1_left_q[0] ? s1_left_q : s1_right_q;
+  assign odd_col = s1_left_q[0] ? s1_left_q : s1_right_q;
   assign even_ref = ref_even[even_col[COL_IDX_W-1:1]];
-  assign odd_ref  = ref_odd[odd_col[COL_IDX_W-1:1]];
-  assign own_ref  = ref_span[s1_x_q];
-  assign own_cur  = cur_span[s1_x_q];
-  assign even_ok  = even_col[0] || no_older(even_ref, own_cur);
-  assign odd_ok   = !odd_col[0] || no_older(odd_ref, own_cur);
+  assign odd_ref = ref_odd[odd_col[COL_IDX_W-1:1]];
+  assign own_ref = ref_span[s1_x_q];
+  assign own_fresh = fresh_span[s1_x_q];
+  assign own_cur = own_fresh ? band_q.seq : own_ref;
+  assign even_ok = even_col[0] || no_older(even_ref, own_cur);
+  assign odd_ok = !odd_col[0] || no_older(odd_ref, own_cur);
 
   logic valid_q;
   logic skip_ok_q;
@@ -211,15 +208,21 @@ module jv_md_band
   assign chk_inter_ok_o = inter_ok_q;
 
   // left availability
-  // columns x and x - 1 sit in opposite banks, at pair x / 2 and the one below for even x
+  // columns x and x - 1 lie in opposite banks, the odd one at pair x / 2 - 1 for even x
   logic [PAIR_IDX_W-1:0] left_pair;
+  logic [PAIR_IDX_W-1:0] left_odd_pair;
+  logic [SEQ_W-1:0] left_even_cur;
+  logic [SEQ_W-1:0] left_odd_cur;
   logic [SEQ_W-1:0] left_own;
   logic [SEQ_W-1:0] left_prev;
   logic left_ok_q;
 
   assign left_pair = left_x_i[COL_IDX_W-1:1];
-  assign left_own  = left_x_i[0] ? cur_odd[left_pair] : cur_even[left_pair];
-  assign left_prev = left_x_i[0] ? cur_even[left_pair] : cur_odd[left_pair-1'b1];
+  assign left_odd_pair = left_x_i[0] ? left_pair : left_pair - 1'b1;
+  assign left_even_cur = fresh_even[left_pair] ? band_q.seq : ref_even[left_pair];
+  assign left_odd_cur = fresh_odd[left_odd_pair] ? band_q.seq : ref_odd[left_odd_pair];
+  assign left_own = left_x_i[0] ? left_odd_cur : left_even_cur;
+  assign left_prev = left_x_i[0] ? left_even_cur : left_odd_cur;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,6 +238,8 @@ module jv_md_band
 `ifndef SYNTHESIS
   logic begun_q;
   logic [MCU_W-1:0] cols_q;
+  logic [COLS-1:0][SEQ_W-1:0] cur;
+  logic [COLS-1:0][SEQ_W-1:0] cur_next;
   logic answer_in_band_q;
   logic answer_rule_off_q;
   logic lagging;
@@ -258,7 +263,9 @@ module jv_md_band
   always_comb begin
     lagging = 1'b0;
     for (int x = 0; x < COLS; x++) begin
-      if (MCU_W'(x) < cols_q && !no_older(band_q.seq, cur_q[x])) begin
+      cur[x] = fresh_q[x] ? band_q.seq : ref_q[x];
+      cur_next[x] = hit[x] ? band_q.seq + 1'b1 : cur[x];
+      if (MCU_W'(x) < cols_q && !no_older(band_q.seq, cur[x])) begin
         lagging = 1'b1;
       end
     end
@@ -267,6 +274,8 @@ module jv_md_band
   `JV_ASSERT_NEVER(check_before_begin_a, !begun_q && !begin_i && chk_valid_i)
   `JV_ASSERT_NEVER(band_skip_a, chk_valid_o && answer_in_band_q && chk_skip_ok_o)
   `JV_ASSERT_NEVER(record_lag_a, lagging)
+  `JV_ASSERT(ref_copy_a, begin_i |=> ref_q == $past(cur))
+  `JV_ASSERT(cur_update_a, begin_i |=> cur == $past(cur_next))
 `endif
 
   `JV_ASSERT_KNOWN(begin_known_a, begin_i)
@@ -274,8 +283,7 @@ module jv_md_band
   `JV_ASSERT(begin_cols_a, begin_i |-> cols_i != '0 && cols_i <= MCU_W'(COLS))
   `JV_ASSERT(chk_x_a, chk_valid_i |-> chk_x_i < cols_i)
   `JV_ASSERT(seq_step_a, begin_i |=> band_o.seq == $past(band_o.seq) + 1'b1)
-  `JV_ASSERT(ref_copy_a, begin_i |=> ref_q == $past(cur_q))
-  `JV_ASSERT(record_hold_a, !begin_i |=> $stable(ref_q) && $stable(cur_q))
+  `JV_ASSERT(record_hold_a, !begin_i |=> $stable(ref_q) && $stable(fresh_q))
   `JV_ASSERT(latency_a, chk_valid_i |-> ##CHECK_LATENCY chk_valid_o)
   `JV_ASSERT(latency_idle_a, !chk_valid_i |-> ##CHECK_LATENCY !chk_valid_o)
   `JV_ASSERT_NEVER(result_idle_a, !chk_valid_o && (chk_skip_ok_o || chk_inter_ok_o))

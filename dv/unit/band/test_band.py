@@ -261,16 +261,12 @@ async def band_random_frames(dut):
     dut._log.info("checks: %s", dict(bench.stats))
     record_metric("band_random_checks", bench.stats["checks"])
     assert bench.model.seq != 0 and bench.frames >= 4 * SEQ_MOD
-    for name, least in (
-        ("skip_fail", 100),
-        ("inter_fail", 100),
-        ("inter_fail_one_of_two", 20),
-        ("rule_off", 100),
-        ("left_fail", 100),
-        ("past_edge", 100),
-        ("span_1", 100),
-        ("span_2", 100),
-    ):
+    wanted = [("skip_fail", 100), ("inter_fail", 100), ("rule_off", 100), ("past_edge", 100),
+              ("span_1", 100)]
+    # one column has neither a second luma column nor a left neighbour
+    if bench.columns > 1:
+        wanted += [("inter_fail_one_of_two", 20), ("left_fail", 100), ("span_2", 100)]
+    for name, least in wanted:
         require(bench, name, least)
 
 
@@ -290,7 +286,8 @@ async def band_narrow_sweep(dut):
     dut._log.info("checks: %s", dict(bench.stats))
     require(bench, "skip_fail", 50)
     require(bench, "inter_fail", 50)
-    require(bench, "left_fail", 50)
+    if bench.columns > 1:
+        require(bench, "left_fail", 50)
 
 
 @cocotb.test()
