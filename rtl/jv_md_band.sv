@@ -121,18 +121,14 @@ module jv_md_band
   logic [ COL_SPAN-1:0]            fresh_span;
   logic [PAIR_SPAN-1:0][SEQ_W-1:0] ref_even;
   logic [PAIR_SPAN-1:0][SEQ_W-1:0] ref_odd;
-  logic [PAIR_SPAN-1:0]            fresh_even;
-  logic [PAIR_SPAN-1:0]            fresh_odd;
 
   assign ref_span   = SPAN_BITS'(ref_q);
   assign fresh_span = COL_SPAN'(fresh_q);
 
   always_comb begin
     for (int j = 0; j < PAIR_SPAN; j++) begin
-      ref_even[j]   = ref_span[2*j];
-      ref_odd[j]    = ref_span[2*j+1];
-      fresh_even[j] = fresh_span[2*j];
-      fresh_odd[j]  = fresh_span[2*j+1];
+      ref_even[j] = ref_span[2*j];
+      ref_odd[j]  = ref_span[2*j+1];
     end
   end
 
@@ -208,27 +204,31 @@ module jv_md_band
   assign chk_inter_ok_o = inter_ok_q;
 
   // left availability
-  // columns x and x - 1 lie in opposite banks, the odd one at pair x / 2 - 1 for even x
-  logic [PAIR_IDX_W-1:0] left_pair;
-  logic [PAIR_IDX_W-1:0] left_odd_pair;
-  logic [SEQ_W-1:0] left_even_cur;
-  logic [SEQ_W-1:0] left_odd_cur;
-  logic [SEQ_W-1:0] left_own;
-  logic [SEQ_W-1:0] left_prev;
+  // the rule is kept as one bit per column because left_x_i leaves no time for a record
+  // read and compare. A column that enters the band passes only when the column to its
+  // left enters it too, and a column that does not enter it passes when the column to its
+  // left does, because no record falls 2^9 frames behind another
+  logic [COLS-1:0] left_q;
+  logic [COL_SPAN-1:0] left_span;
   logic left_ok_q;
 
-  assign left_pair = left_x_i[COL_IDX_W-1:1];
-  assign left_odd_pair = left_x_i[0] ? left_pair : left_pair - 1'b1;
-  assign left_even_cur = fresh_even[left_pair] ? band_q.seq : ref_even[left_pair];
-  assign left_odd_cur = fresh_odd[left_odd_pair] ? band_q.seq : ref_odd[left_odd_pair];
-  assign left_own = left_x_i[0] ? left_odd_cur : left_even_cur;
-  assign left_prev = left_x_i[0] ? left_even_cur : left_odd_cur;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '1;
+    end else if (begin_i) begin
+      for (int x = 1; x < COLS; x++) begin
+        left_q[x] <= hit[x-1] || (!hit[x] && left_q[x]);
+      end
+    end
+  end
+
+  assign left_span = COL_SPAN'(left_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_ok_q <= 1'b0;
     end else begin
-      left_ok_q <= left_x_i != '0 && (rule_off_q || no_older(left_prev, left_own));
+      left_ok_q <= left_x_i != '0 && (rule_off_q || left_span[left_x_i[COL_IDX_W-1:0]]);
     end
   end
 
@@ -243,6 +243,7 @@ module jv_md_band
   logic answer_in_band_q;
   logic answer_rule_off_q;
   logic lagging;
+  logic left_wrong;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,11 +263,15 @@ module jv_md_band
 
   always_comb begin
     lagging = 1'b0;
+    left_wrong = 1'b0;
     for (int x = 0; x < COLS; x++) begin
       cur[x] = fresh_q[x] ? band_q.seq : ref_q[x];
       cur_next[x] = hit[x] ? band_q.seq + 1'b1 : cur[x];
       if (MCU_W'(x) < cols_q && !no_older(band_q.seq, cur[x])) begin
         lagging = 1'b1;
+      end
+      if (x >= 1 && MCU_W'(x) < cols_q && left_q[x] != no_older(cur[x-1], cur[x])) begin
+        left_wrong = 1'b1;
       end
     end
   end
@@ -274,6 +279,7 @@ module jv_md_band
   `JV_ASSERT_NEVER(check_before_begin_a, !begun_q && !begin_i && chk_valid_i)
   `JV_ASSERT_NEVER(band_skip_a, chk_valid_o && answer_in_band_q && chk_skip_ok_o)
   `JV_ASSERT_NEVER(record_lag_a, lagging)
+  `JV_ASSERT_NEVER(left_bits_a, left_wrong)
   `JV_ASSERT(ref_copy_a, begin_i |=> ref_q == $past(cur))
   `JV_ASSERT(cur_update_a, begin_i |=> cur == $past(cur_next))
 `endif
