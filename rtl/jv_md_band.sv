@@ -31,12 +31,37 @@ module jv_md_band
   localparam int unsigned SPAN_BITS = COL_SPAN * SEQ_W;
   localparam int unsigned MB_SHIFT = $clog2(MB_SIZE);
   localparam int unsigned COL_SUM_W = MCU_W + 3;
+  localparam int unsigned LOW_W = COL_IDX_W / 2;
+  localparam int unsigned HIGH_W = COL_IDX_W - LOW_W;
+  localparam int unsigned LOW_SPAN = 2 ** LOW_W;
+  localparam int unsigned HIGH_SPAN = 2 ** HIGH_W;
 
   // a is no older than b
   function automatic logic no_older(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] distance;
     distance = a - b;
     return !distance[SEQ_W-1];
+  endfunction
+
+  // x < value for every column x, from compares of the upper and lower halves of x
+  function automatic logic [COLS-1:0] below(logic [MCU_W-1:0] value);
+    logic [COLS-1:0] result;
+    logic [HIGH_SPAN-1:0] high_below;
+    logic [HIGH_SPAN-1:0] high_equal;
+    logic [LOW_SPAN-1:0] low_below;
+    logic beyond;
+    beyond = value >= MCU_W'(COL_SPAN);
+    for (int h = 0; h < HIGH_SPAN; h++) begin
+      high_below[h] = HIGH_W'(h) < value[COL_IDX_W-1:LOW_W];
+      high_equal[h] = HIGH_W'(h) == value[COL_IDX_W-1:LOW_W];
+    end
+    for (int l = 0; l < LOW_SPAN; l++) begin
+      low_below[l] = LOW_W'(l) < value[LOW_W-1:0];
+    end
+    for (int x = 0; x < COLS; x++) begin
+      result[x] = beyond || high_below[x/LOW_SPAN] || (high_equal[x/LOW_SPAN] && low_below[x%LOW_SPAN]);
+    end
+    return result;
   endfunction
 
   // clamped column of a signed column sum
@@ -54,8 +79,8 @@ module jv_md_band
   endfunction
 
   // band of the accepted frame
-  // the previous band end is kept in a register, so only the wrap compare, the end sum and
-  // its clamp depend on the inputs of the begin_i cycle
+  // both candidate band ends are clamped and decoded before the wrap compare selects one, and
+  // the band start is the previous band end, held in a register
   jv_band_t band_q;
   logic restart_q;
   logic rule_off_q;
@@ -63,19 +88,33 @@ module jv_md_band
   logic every;
   logic wrap;
   logic [MCU_W-1:0] first;
+  logic [MCU_W-1:0] step_sum;
   logic [MCU_W-1:0] end_sum;
-  logic [MCU_W-1:0] band_end;
+  logic [MCU_W-1:0] wrap_end;
+  logic [MCU_W-1:0] step_end;
+  logic [COLS-1:0] below_next;
+  logic [COLS-1:0] below_wrap;
+  logic [COLS-1:0] below_step;
   logic [COLS-1:0] hit;
 
   assign every = intra_i || width_i == '0;
   assign wrap = restart_q || next_q >= cols_i;
   assign first = wrap ? '0 : next_q;
-  assign end_sum = wrap ? MCU_W'(width_i) : next_q + MCU_W'(width_i);
-  assign band_end = end_sum < cols_i ? end_sum : cols_i;
+  assign step_sum = next_q + MCU_W'(width_i);
+  assign end_sum = wrap ? MCU_W'(width_i) : step_sum;
+  assign wrap_end = MCU_W'(width_i) < cols_i ? MCU_W'(width_i) : cols_i;
+  assign step_end = step_sum < cols_i ? step_sum : cols_i;
+  assign below_next = below(next_q);
+  assign below_wrap = below(wrap_end);
+  assign below_step = below(step_end);
 
   always_comb begin
     for (int x = 0; x < COLS; x++) begin
-      hit[x] = every || (MCU_W'(x) >= first && MCU_W'(x) < band_end);
+      if (wrap) begin
+        hit[x] = every || below_wrap[x];
+      end else begin
+        hit[x] = every || (!below_next[x] && below_step[x]);
+      end
     end
   end
 
@@ -216,6 +255,7 @@ module jv_md_band
     if (!rst_ni) begin
       left_q <= '1;
     end else if (begin_i) begin
+      left_q[0] <= 1'b1;
       for (int x = 1; x < COLS; x++) begin
         left_q[x] <= hit[x-1] || (!hit[x] && left_q[x]);
       end
