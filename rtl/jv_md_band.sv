@@ -243,10 +243,9 @@ module jv_md_band
   assign chk_inter_ok_o = inter_ok_q;
 
   // left availability
-  // the rule is kept as one bit per column because left_x_i leaves no time for a record
-  // read and compare. A column that enters the band passes only when the column to its
-  // left enters it too, and a column that does not enter it passes when the column to its
-  // left does, because no record falls 2^9 frames behind another
+  // kept as one bit per column, because left_x_i leaves no time for a record read. a column
+  // entering the band passes only when its left neighbour enters too, and one staying out
+  // passes when its left neighbour enters, because no record falls 2^9 frames behind another
   logic [COLS-1:0] left_q;
   logic [COL_SPAN-1:0] left_span;
   logic left_ok_q;
