@@ -757,7 +757,7 @@ Every mark of a link frame reaches the map before the next frame starts. jv_recw
 
 jv_md_band holds the refresh records of the specification, section "Recovery", for COLS = MAX_MB_COLS = 256 columns. R_cur differs from R_ref only in the band of the last accepted link frame, where it holds that frame's sequence number, so the unit keeps R_ref as a register of 256 records of SEQ_W = 10 bits and R_cur as one band flag per column. At begin_i every column whose flag is set takes the current sequence number in R_ref, which is the copy of R_cur, and the flags take the new band. The first frame after reset starts its band at column 0, as a frame after an intra frame does.
 
-The column check is pipelined in two stages like the row check of jv_md_refmap, and a check made in the cycle of begin_i sees the new records. The first stage clamps x + (mv_x >> 4), and the column after it when the low four bits of mv_x are nonzero, to 0 and C - 1. The second stage reads the records and registers the results. The records are read as even and odd banks, because the two luma columns never lie in the same bank when they differ. The left rule is kept as one bit per column, updated at begin_i. A column that enters the band passes only when the column to its left enters it too, a column that does not enter it passes when the column to its left does, and the other columns keep their bit. This equals the compare of the records, because no record falls 2^9 frames behind another, and an assertion checks it against them. The bit is read in the cycle of left_x_i, so the rule must not be asked in the cycle of begin_i. Both checks and the left rule pass in a frame with W = 0.
+The column check is pipelined in two stages like the row check of jv_md_refmap, and a check made in the cycle of begin_i sees the new records. The first stage clamps x + (mv_x >> 4), and the column after it when the low four bits of mv_x are nonzero, to 0 and C - 1. The second stage reads the records and registers the results. The records are read as even and odd banks, because the two luma columns never lie in the same bank when they differ. The left rule is kept as one bit per column, updated at begin_i. A column that enters the band passes only when the column to its left enters it too. A column that stays out passes when the column to its left enters, and otherwise keeps its bit. This equals the compare of the records, because no record falls 2^9 frames behind another, and an assertion checks it against them. The bit is read in the cycle of left_x_i, so the rule must not be asked in the cycle of begin_i. Both checks and the left rule pass in a frame with W = 0.
 
 .. list-table:: jv_regs, link additions
    :header-rows: 1
