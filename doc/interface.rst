@@ -771,7 +771,7 @@ Events and interrupt
      - a start-of-frame record closed a frame that still had MCU positions
    * - 4
      - EXTRA_REC
-     - a record was discarded because it came before the first frame after reset, after the last MCU of its frame, or after its frame was rejected or ended by a parity error
+     - a record was discarded because it came before the first frame after reset or after the last MCU of its frame, or because it belongs to a rejected frame, the start-of-frame record included, or to a frame after its parity error
    * - 5
      - PARITY
      - a code table look-up failed its parity check, and the frame was ended, or in the link mode the slice when the look-up was for MB data

@@ -47,9 +47,16 @@
 /* SIZE fields */
 #define JV_SIZE(width, height) \
   (((uint32_t)(width) & 0x1FFFu) | (((uint32_t)(height) & 0x1FFFu) << 16))
+#define JV_SIZE_WIDTH_MASK     0x1FFFu
+#define JV_SIZE_HEIGHT_SHIFT   16u
+#define JV_SIZE_HEIGHT_MASK    (0x1FFFu << JV_SIZE_HEIGHT_SHIFT)
 
 /* SLICE fields */
 #define JV_SLICE_ROWS_MASK     0x3FFu
+
+/* LAMBDA and REFRESH fields */
+#define JV_LAMBDA_MASK         0xFFFFu
+#define JV_REFRESH_COLUMNS_MASK 0xFFu
 
 /* VRANGE fields */
 #define JV_VRANGE(horizontal, vertical) \
@@ -79,6 +86,10 @@
 #define JV_REF_STRIDE_MASK     0xFFFFFF00u
 #define JV_REF_CHROMA_MASK     0xFFFFFF80u
 
+/* FRAME_NUM and quantization entry fields */
+#define JV_FRAME_NUM_MASK      0xFFFFu
+#define JV_QT_ENTRY_MASK       0xFFu
+
 /* EVENT, IRQ_EN and counter index */
 enum jv_event {
   JV_EV_SHORT_REC  = 0,
@@ -106,5 +117,7 @@ enum jv_event {
 #define JV_TUSER_SLICE(tuser)  (((uint32_t)(tuser) >> 20) & 0x1FFu)
 #define JV_PKT_JPEG_HEADER     0u
 #define JV_PKT_JPEG_SLICE      1u
+#define JV_PKT_LINK_HEADER     2u
+#define JV_PKT_LINK_SLICE      3u
 
 #endif
