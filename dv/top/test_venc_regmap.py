@@ -143,6 +143,12 @@ class RegisterMap(EventChecks, CornerTest):
 
     watchdog_cycles = 400_000
 
+    def finish_probe_record(self):
+        """The record of CornerTest.probe_model: a grayscale MCU at (0, 0) with sof."""
+        samples = [0x40 * 0x01010101010101010101010101010101] * 4
+        self.rec.send_beats([(header_beat(0, 0, True), False)] +
+                            [(beat, index == len(samples) - 1) for index, beat in enumerate(samples)])
+
     async def body(self):
         dut = self.dut
 
@@ -204,17 +210,22 @@ class RegisterMap(EventChecks, CornerTest):
             seen = await self.rd(addr)
             self.soft_check(seen == reset, f"RO {name} reads 0x{seen:08x} after writes")
 
-        # events to clear: three loss reports, two error responses, a record before any frame
+        # events to clear: three loss reports, two error responses, a record before any frame, then a frame of size 0,
+        # whose own record and the record after it are discarded
         self.loss.send([LossReport(0x100 + index, index, index & 1) for index in range(3)])
         self.axi.inject(bresp=SLVERR)
         self.axi.inject(bresp=3)
-        record = Record(0, 0, False, [header_beat(1, 0, False)] + [0] * 4, 4)
-        self.rec.send_beats(beat_stream([record]))
+        stray = Record(0, 0, False, [header_beat(1, 0, False)] + [0] * 4, 4)
+        self.rec.send_beats(beat_stream([stray]))
+        await self.rec.idle()
+        self.finish_probe_record()
+        self.rec.send_beats(beat_stream([stray]))
         await self.loss.idle()
         await self.rec.idle()
-        await ClockCycles(dut.clk, 30)
-        raised = mask_of("LOSS", "AXI_ERR", "EXTRA_REC")
-        expected_counts = {"LOSS": 3, "AXI_ERR": 2, "EXTRA_REC": 1}
+        await ClockCycles(dut.clk, 60)
+        self.probe_model(chroma=0)
+        raised = mask_of("LOSS", "AXI_ERR", "EXTRA_REC", "REJECT")
+        expected_counts = {"LOSS": 3, "AXI_ERR": 2, "EXTRA_REC": 3, "REJECT": 1}
         event = await self.rd(regs.EVENT)
         self.soft_check(event == raised, f"EVENT {names_of(event)} after the reports, responses and the record, "
                         f"expected {names_of(raised)}")
@@ -236,7 +247,7 @@ class RegisterMap(EventChecks, CornerTest):
                             f"{names_of(pending)}")
 
         # WC: any data clears, and no data sets a clear counter
-        for name, data in (("LOSS", 0), ("AXI_ERR", 0xFFFFFFFF), ("EXTRA_REC", 0x5A5A5A5A)):
+        for name, data in (("LOSS", 0), ("AXI_ERR", 0xFFFFFFFF), ("EXTRA_REC", 0x5A5A5A5A), ("REJECT", 1)):
             await self.wr(cnt(name), data)
             seen = await self.rd(cnt(name))
             self.soft_check(seen == 0, f"CNT_{name} reads {seen} after a write of 0x{data:08x}")
@@ -335,6 +346,66 @@ class EventSources(EventChecks, CornerTest):
         await self.clear_events()
         return result, first, event
 
+    async def status_edges(self, field, limit=20_000):
+        """Back-to-back STATUS reads until field has been seen high and then low; (completion edge, bit) pairs."""
+        samples = []
+        seen_high = False
+        for _ in range(limit):
+            value = await self.read_reg(regs.STATUS)
+            high = bool(value & field)
+            samples.append((self.apb.transfers[-1].cycle, high))
+            seen_high |= high
+            if seen_high and not high:
+                break
+        return samples
+
+    async def timed_case(self, name, spec, field, field_name):
+        """A frame that raises name at the edge at which a STATUS field falls; the edge is bounded by STATUS reads.
+
+        A read that completes at edge c returns the value held after edge c - 2, so a field read high at c1 and
+        low at the next read c2 fell at an edge in [c1 - 1, c2 - 2]. The event, set at that edge, shows on irq_o
+        two edges later.
+        """
+        label = f"{name} case"
+        await self.clear_events()
+        await self.program_frame(spec)
+        await self.write_reg(regs.IRQ_EN, mask_of(name))
+        result = self.predict(spec)
+        first = len(self.bs.packets)
+        self.scoreboard.expect(result.packets, label)
+        watch = cocotb.start_soon(self.watch_irq(name))
+        poller = None
+        if field == regs.STATUS_FRAME_OPEN:
+            poller = cocotb.start_soon(self.status_edges(field))
+            await ClockCycles(self.dut.clk, 4)
+        self.rec.send_beats(beat_stream(spec.records))
+        if poller is None:
+            await self.rec.idle()
+            await self.bs.wait_packets(first + len(result.packets))
+            poller = cocotb.start_soon(self.status_edges(field))
+        samples = await poller
+        await self.rec.idle()
+        await self.bs.wait_packets(first + len(result.packets))
+        await ClockCycles(self.dut.clk, 20)
+        watch.cancel()
+        rise = self.irq_rises.pop(name, None)
+        highs = [index for index, (_, high) in enumerate(samples) if high]
+        if not highs or highs[-1] + 1 >= len(samples):
+            self.soft_check(False, f"{label}: STATUS.{field_name} not seen to rise and fall in {len(samples)} reads")
+        else:
+            low_edge, high_edge = samples[highs[-1]][0] - 1, samples[highs[-1] + 1][0] - 2
+            self.logger.info(f"{label}: {field_name} falls at an edge in [{low_edge}, {high_edge}], irq_o first "
+                             f"sampled high at {rise}")
+            self.soft_check(rise is not None and low_edge <= rise - 2 <= high_edge,
+                            f"{label}: {field_name} falls at an edge in [{low_edge}, {high_edge}], but irq_o was first "
+                            f"sampled high at {rise}, so EVENT.{name} was set at {None if rise is None else rise - 2}")
+        await self.write_reg(regs.IRQ_EN, 0)
+        self.soft_check(result.events[name] == 1, f"{label}: the model counts {result.events[name]} {name}")
+        await self.check_events(clear=False)
+        await self.check_bit(name, 1, label)
+        await self.clear_events()
+        return result
+
     async def watch_irq(self, name):
         dut = self.dut
         while True:
@@ -395,12 +466,12 @@ class EventSources(EventChecks, CornerTest):
         spec.records = spec.records + [record_at(spec.records[1], 0, 0)]
         await self.frame_case("EXTRA_REC", spec, "EXTRA_REC case")
 
-        # REJECT: a budget one below the frame-start limit
+        # REJECT: a budget one below the frame-start limit, set at the edge at which FRAME_OPEN falls
         spec = frame()
         probe = FrameSpec(32, 16, 1, rows_per_slice=1, records=spec.records)
         limit = admission_limit(spec, self.dry_run(probe).fb_bound)
         spec.budget = limit - 1
-        result, _, _ = await self.frame_case("REJECT", spec, "REJECT case")
+        result = await self.timed_case("REJECT", spec, regs.STATUS_FRAME_OPEN, "FRAME_OPEN")
         self.soft_check(result.rejected, "the model does not reject the REJECT case")
 
         # FALLBACK: a budget at the limit
@@ -438,8 +509,9 @@ class EventSources(EventChecks, CornerTest):
         await self.check_bit("AXI_ERR", 1, "AXI_ERR case")
         await self.clear_events()
 
-        # BUILD_DONE: an adaptive frame, then a second one that leaves a built set pending
-        await self.frame_case("BUILD_DONE", frame(48, 32, adapt=1), "BUILD_DONE case", count=1)
+        # BUILD_DONE: an adaptive frame, set at the edge at which BUILD_BUSY falls, then a second one that leaves a
+        # built set pending
+        await self.timed_case("BUILD_DONE", frame(48, 32, adapt=1), regs.STATUS_BUILD_BUSY, "BUILD_BUSY")
         await self.run_frame(frame(48, 32, adapt=1), label="second adaptive frame")
         await ClockCycles(dut.clk, 200)
         await self.wait_quiet()
