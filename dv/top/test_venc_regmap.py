@@ -91,7 +91,8 @@ class EventChecks:
     async def wr(self, addr, value, label="write"):
         """Write to a listed word, which must complete without PSLVERR."""
         transfer = await self.write_reg(addr, value, error=None)
-        self.soft_check(not transfer.slverr, f"{label}: write of 0x{value:08x} to 0x{addr:03x} completed with PSLVERR")
+        self.soft_check(not transfer.slverr, f"{label}: write of 0x{value:08x} to 0x{addr:03x} completed with PSLVERR "
+                        f"({transfer})")
         return transfer
 
     async def irq_after_write(self, addr, value, expected, label):
@@ -296,6 +297,28 @@ class RegisterMap(EventChecks, CornerTest):
             for table in range(2):
                 for k in range(64):
                     self.qt[bank][table][k] = entries[regs.qt_addr(bank, table, k)]
+
+        # PREADY in access-phase cycle 2, or 23 for a QT write that is not refused at once
+        qt = regs.qt_addr(1, 0, 7)
+        cases = [(addr, False, 0, 0xF, 2, False) for addr in sorted(LISTED)]
+        cases += [(regs.CTRL, True, 0x15, 0xF, 2, False), (regs.IRQ_EN, True, 0, 0xF, 2, False),
+                  (cnt("LOSS"), True, 0, 0xF, 2, False), (regs.ID, True, 0, 0xF, 2, False),
+                  (regs.CTRL, True, 0x15, 0x7, 2, True), (0x07C, False, 0, 0xF, 2, True), (0x07C, True, 0, 0xF, 2, True),
+                  (regs.SIZE + 1, False, 0, 0xF, 2, True), (qt, False, 0, 0xF, 2, False), (qt, True, 0x100, 0xF, 2, True),
+                  (qt, True, 0x12, 0xE, 2, True), (qt, True, 0x12, 0xF, 23, False), (qt + 3, True, 0x12, 0xF, 2, True)]
+        for addr, write, data, strobe, cycles, error in cases:
+            setup = cycles_now() + 3
+            completed, _, seen_error = await apb_transfer(dut, setup, addr, write, data, strobe)
+            kind = "write" if write else "read"
+            self.soft_check(completed - setup == cycles and seen_error == error,
+                            f"{kind} of 0x{addr:03x} with data 0x{data:x} and strobes 0x{strobe:x} completes in access "
+                            f"cycle {completed - setup} with PSLVERR {seen_error}, expected cycle {cycles} with "
+                            f"PSLVERR {int(error)}")
+        # let the agent's monitor log the last hand-driven transfer before the agent runs its own
+        await ClockCycles(dut.clk, 2)
+        await self.wr(regs.CTRL, 0)
+        self.soft_check(await self.rd(qt) == 0x12, "the QT write of 0x12 did not take")
+        self.qt[1][0][7] = 0x12
 
         # a frame on these entries still matches the model, and its RO registers keep their reserved bits clear
         spec = FrameSpec(32, 16, 1, rows_per_slice=1, content="random", rng=self.np_rng, qtables=self.qt[0])
@@ -599,6 +622,23 @@ class EventsMeeting(EventChecks, CornerTest):
         await self.program_qt([self.banks()[0], self.banks()[0]])
         self.bs.set_backpressure("none")
         three = mask_of("SHORT_REC", "LOSS", "AXI_ERR")
+
+        # a read that completes at edge c returns the value held after edge c - 2, so it sees a loss report
+        # transferred at edge t from c = t + 2 on
+        dut = self.dut
+        for offset in (0, 1, 2, 3):
+            await self.clear_events()
+            cause = cycles_now() + 8
+            loss = cocotb.start_soon(offer_loss(dut, cause, frame=0x6000))
+            read = cocotb.start_soon(apb_transfer(dut, cause + offset - 2, cnt("LOSS")))
+            self.soft_check(await loss == cause, "the loss report missed its edge")
+            completed, value, _ = await read
+            wanted = int(offset >= 2)
+            self.soft_check(completed == cause + offset and value == wanted,
+                            f"CNT_LOSS read completing {completed - cause:+d} from the report's transfer returns "
+                            f"{value}, expected {wanted}")
+            self.counts["LOSS"] = [1, 1]
+            await self.check_events()
 
         # three events at one edge, nothing else requested: each is set and counted once
         await self.clear_events()
