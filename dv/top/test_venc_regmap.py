@@ -680,14 +680,25 @@ class LossEvents(LinkEventTest):
 
     watchdog_cycles = 600_000
 
-    async def report(self, frame, slice_index, header, label, raised):
-        """One report with irq_o watching the events it must raise; returns the EVENT value after it."""
+    async def report(self, frame, slice_index, header, label, raised, intra_lost=0):
+        """One report with irq_o watching the events it must raise; returns STATUS after it.
+
+        intra_lost is what STATUS.INTRA_REQ and STATUS.LOST_HDR must read after a report that raises no LOSS_INTRA.
+        """
         dut = self.dut
         await self.clear_events()
         await self.write_reg(regs.IRQ_EN, mask_of("LOSS_ERR", "LOSS_INTRA"))
         rise = cocotb.start_soon(self.first_irq(200))
-        transferred = await offer_loss(dut, cycles_now() + 3, frame=frame, slice_index=slice_index, header=header)
+        cause = cycles_now() + 4
+        busy_read = cocotb.start_soon(apb_transfer(dut, cause, regs.STATUS))
+        transferred = await offer_loss(dut, cause, frame=frame, slice_index=slice_index, header=header)
+        completed, busy, _ = await busy_read
+        self.soft_check(transferred == cause and completed == cause + 2 and busy & STATUS_LOSS_BUSY,
+                        f"{label}: STATUS read completing at edge {completed - cause:+d} from the report's transfer at "
+                        f"{transferred - cause:+d} reads 0x{busy:03x}, LOSS_BUSY must be 1 from the transfer on")
         seen = await rise
+        if seen is not None:
+            self.logger.info(f"{label}: report at edge {transferred}, event set at {seen - 2}")
         await ClockCycles(dut.clk, 30)
         await self.write_reg(regs.IRQ_EN, 0)
         event = await self.read_reg(regs.EVENT)
@@ -708,6 +719,10 @@ class LossEvents(LinkEventTest):
                 self.soft_check(count == 0, f"{label}: CNT_{name} reads {count}")
         status = await self.status()
         self.soft_check(not status & STATUS_LOSS_BUSY, f"{label}: STATUS.LOSS_BUSY still 1 30 cycles after it")
+        if "LOSS_INTRA" not in raised:
+            self.soft_check(status & (regs.STATUS_INTRA_REQ | STATUS_LOST_HDR) == intra_lost,
+                            f"{label}: STATUS 0x{status:03x}, INTRA_REQ and LOST_HDR must read "
+                            f"0x{intra_lost:03x}")
         self.soft_check(not status & ~RO_FIELDS[regs.STATUS], f"{label}: STATUS reserved bits in 0x{status:08x}")
         await self.clear_events()
         return status
@@ -728,7 +743,7 @@ class LossEvents(LinkEventTest):
         self.backpressure("random", seed=300)
 
         # after reset the history is empty, so a report has no outcome but LOSS
-        await self.report(5, 0, 1, "report with an empty history", ())
+        await self.report(5, 0, 1, "report with an empty history", (), intra_lost=regs.STATUS_INTRA_REQ)
 
         spec = LinkSpec(width, height, scene.frame(0), layout=self.layout)
         self.build_records(spec)
