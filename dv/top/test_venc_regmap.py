@@ -697,7 +697,9 @@ class LossEvents(LinkEventTest):
                         f"{label}: STATUS read completing at edge {completed - cause:+d} from the report's transfer at "
                         f"{transferred - cause:+d} reads 0x{busy:03x}, LOSS_BUSY must be 1 from the transfer on")
         seen = await rise
+        self.delay = None
         if seen is not None:
+            self.delay = seen - 2 - transferred
             self.logger.info(f"{label}: report at edge {transferred}, event set at {seen - 2}")
         await ClockCycles(dut.clk, 30)
         await self.write_reg(regs.IRQ_EN, 0)
@@ -755,6 +757,32 @@ class LossEvents(LinkEventTest):
         # a slice report on the current frame only marks pending rows
         await self.report(number, 1, 0, "slice report on the current frame", ())
         await self.report((number + 1) & 0xFFFF, 0, 0, "report on a frame not yet started", ("LOSS_ERR",))
+        delay = self.delay
+
+        # an EVENT clear and a counter write around the measured set edge of LOSS_ERR
+        for request, name in ((regs.EVENT, "EVENT clear"), (cnt("LOSS_ERR"), "CNT_LOSS_ERR write")):
+            for offset in (-1, 0, 1):
+                if delay is None:
+                    break
+                await self.clear_events()
+                cause = cycles_now() + 6
+                loss = cocotb.start_soon(offer_loss(self.dut, cause, frame=(number + 1) & 0xFFFF))
+                write = cocotb.start_soon(apb_transfer(self.dut, cause + delay + offset - 2, request, True,
+                                                       mask_of("LOSS_ERR") if request == regs.EVENT else 0))
+                self.soft_check(await loss == cause, "the loss report missed its edge")
+                completed, _, _ = await write
+                self.soft_check(completed == cause + delay + offset, f"{name} completed at {completed}, planned "
+                                f"{cause + delay + offset}")
+                await ClockCycles(self.dut.clk, 30)
+                event = await self.read_reg(regs.EVENT)
+                count = await self.read_reg(cnt("LOSS_ERR"))
+                label = f"{name} {completed - cause - delay:+d} from the set edge of LOSS_ERR"
+                if request == regs.EVENT:
+                    self.soft_check(bool(event & mask_of("LOSS_ERR")) == (offset <= 0),
+                                    f"{label} leaves EVENT {names_of(event)}")
+                else:
+                    self.soft_check(count == int(offset <= 0), f"{label}: CNT_LOSS_ERR reads {count}")
+        await self.clear_events()
         await self.report((number + 0x8000) & 0xFFFF, 0, 1, "header report 2^15 frames ahead", ("LOSS_ERR",))
         await self.report(number, 2, 0, "slice report past the frame", ("LOSS_ERR",))
 
