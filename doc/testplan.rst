@@ -44,7 +44,7 @@ Suites
      - header bytes per chroma format, random streams with backpressure, rates, a stuffed 0xFF before a marker, parity aborts, libjpeg-turbo decode, reset mid-frame
    * - top_regs
      - RegisterAccess, LossReports, ReferencePortIdle, ResetFirstAccess, ResetMidTraffic, SliceLatency, Throughput, RegisterMap, EventSources, EventsMeeting, LossEvents, ResetFirstCycle
-     - registers and interrupts, the first transfer at edge 259, resets in mid-traffic, the DR-1 latency, cycles per MCU and build cycles, every word from 0x000 to 0x3FC against the register map with walking ones and zeros on every RW register, each access type and every QT entry, each EVENT bit from a directed case with its counter, IRQ_EN and irq_o one edge later, SHORT_REC and LONG_REC one edge after the beat that shows them, SHORT_REC, LOSS and AXI_ERR at one edge with an EVENT clear or a counter write there, LOSS_ERR and LOSS_INTRA from reports on a link frame, a JPEG frame and a frame not yet started, and a reset alone in mid-traffic in each mode with an APB write, a start-of-frame header, a loss report and a write response all completing at edge 259
+     - registers and interrupts, the first transfer at edge 259, resets in mid-traffic, the DR-1 latency, cycles per MCU and build cycles, every word from 0x000 to 0x3FC against the register map with walking ones and zeros on every RW register, each access type, every QT entry and the access-phase cycle of every kind of APB response, each EVENT bit from a directed case with its counter, IRQ_EN and irq_o one edge later, SHORT_REC and LONG_REC one edge after the beat that shows them and REJECT and BUILD_DONE within the STATUS reads around their field's fall, SHORT_REC, LOSS and AXI_ERR at one edge with an EVENT clear or a counter write there, reads completing around a counter's change, LOSS_ERR and LOSS_INTRA from reports on a link frame, a JPEG frame, a slice past its frame and a frame not yet started, with LOSS_BUSY from the transfer edge and an EVENT clear and a counter write around the set edge of LOSS_ERR, and a reset alone in mid-traffic in each mode with an APB write, a start-of-frame header, a loss report and a write response all completing at edge 259
    * - top_frames
      - RandomFrames, MotionJpeg, BackToBack, Wide4096, StuffedStraddle, RandomBudgets, BudgetLimits, RecordErrors, CutShort, ParityError
      - every chroma format and size class, adaptation on and off, DR-2, DR-5, DR-8, DR-9, DR-11, budgets and record errors
