@@ -741,6 +741,50 @@ The check is pipelined in two stages. The first stage forms the row sum y + (mv_
 
 Every mark of a link frame reaches the map before the next frame starts. jv_recw marks in the cycle after a response and the frame-done gate waits for its idle flag, jv_pack marks at or before the slice's last MB leaves it, and jv_md marks a dropped slice as its last position passes, all before FRAME_DONE. jv_md asserts that no mark arrives between a frame_begin_i and its verdict.
 
+.. list-table:: jv_md_band
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - begin_i
+     - in
+     - logic
+     - pulse at the verdict of an accepted link frame, the same pulse as the begin_i of jv_md_refmap
+   * - intra_i, width_i
+     - in
+     - logic, [REFRESH_W-1:0]
+     - with begin_i, the frame is coded as an intra frame, and its shadowed REFRESH.COLUMNS
+   * - cols_i
+     - in
+     - [MCU_W-1:0]
+     - MB columns C of the frame, from begin_i through the frame
+   * - chk_valid_i, chk_x_i, chk_mv_x_i
+     - in
+     - logic, [MCU_W-1:0], signed [15:0]
+     - column check request of an MB in column x with horizontal vector mv_x, at most one per cycle
+   * - chk_valid_o, chk_skip_ok_o, chk_inter_ok_o
+     - out
+     - logic
+     - the answer to the request CHECK_LATENCY = 2 cycles earlier, both results low when chk_valid_o is low
+   * - left_x_i
+     - in
+     - [MCU_W-1:0]
+     - column x of an MB whose left availability is asked, every cycle
+   * - left_ok_o
+     - out
+     - logic
+     - the left rule for the left_x_i of the cycle before, low for column 0
+   * - band_o
+     - out
+     - jv_band_t
+     - band flag, first column p and sequence number of the last accepted link frame
+
+jv_md_band holds the refresh records of the specification, section "Recovery", for COLS = MAX_MB_COLS = 256 columns. R_cur differs from R_ref only in the band of the last accepted link frame, where it holds that frame's sequence number, so the unit keeps R_ref as a register of 256 records of SEQ_W = 10 bits and R_cur as one band flag per column. At begin_i every column whose flag is set takes the current sequence number in R_ref, which is the copy of R_cur, and the flags take the new band. The first frame after reset starts its band at column 0, as a frame after an intra frame does.
+
+The column check is pipelined in two stages like the row check of jv_md_refmap, and a check made in the cycle of begin_i sees the new records. The first stage clamps x + (mv_x >> 4), and the column after it when the low four bits of mv_x are nonzero, to 0 and C - 1. The second stage reads the records and registers the results. The records are read as even and odd banks, because the two luma columns never lie in the same bank when they differ. The left rule is kept as one bit per column, updated at begin_i. A column that enters the band passes only when the column to its left enters it too. A column that stays out passes when the column to its left enters, and otherwise keeps its bit. This equals the compare of the records, because no record falls 2^9 frames behind another, and an assertion checks it against them. The bit is read in the cycle of left_x_i, so the rule must not be asked in the cycle of begin_i. Both checks and the left rule pass in a frame with W = 0.
+
 .. list-table:: jv_md, recovery additions
    :header-rows: 1
 
