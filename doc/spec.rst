@@ -521,7 +521,7 @@ Report queue and timing
 
 Reports wait in a queue of four, and loss_ready_o is low while it is full. The block takes the report at the head of the queue, and places and widens it against the history as it stands at that moment, in a cycle in which no other report is being widened and no frame is between its frame-start cycle and its verdict. The widening ends within 16 cycles of the cycle in which it begins, and at the edge that ends it the live map, the pending rows, the intra request and the lost-header rule take its outcome. A region check that begins after that edge sees it.
 
-A frame start waits while a widening is in progress, and never for the queue. Once the frame-start condition has been met, no report is taken in a later cycle until the frame's verdict. A report whose transfer completes in the cycle in which the condition is met, or later, is therefore taken after the frame's verdict, against the frame as entry 0 when the frame is an accepted link frame, and against the history from before otherwise. When the queue is empty and no widening is in progress, a report is taken in the cycle after its transfer, so a report whose transfer completes before the cycle in which the frame-start condition is met is taken against the history from before the frame, and the frame start waits for its widening.
+A frame start waits while a widening is in progress, and never for the queue. After each widening one cycle passes in which no report is taken, so a frame-start condition that is met while reports keep arriving waits for at most one widening. Once the frame-start condition has been met, no report is taken in a later cycle until the frame's verdict. A report whose transfer completes in the cycle in which the condition is met, or later, is therefore taken after the frame's verdict, against the frame as entry 0 when the frame is an accepted link frame, and against the history from before otherwise. When the queue is empty and no widening is in progress, a report is taken in the cycle after its transfer, so a report whose transfer completes before the cycle in which the frame-start condition is met is taken against the history from before the frame, and the frame start waits for its widening.
 
 A bound that holds whatever the state of the pipeline: a report transferred at edge t with q reports ahead of it in the queue or in their widening is seen by the region check of every MB whose record's header beat is accepted at edge t + 20 (q + 1) or later, when no frame starts between the two edges. When a frame is between its frame-start cycle and its verdict at edge t, the bound counts from the edge of that verdict instead of t, because no report is taken before it.
 
