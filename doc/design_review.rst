@@ -44,12 +44,12 @@ First review
      - One refresh record served two frames, so a column next to the band could read dirty reference data.
      - high
      - Each column keeps its refresh record for the reference frame and for the current frame.
-     - Not covered: recovery is not built.
+     - top_recovery: BandVectors (vectors next to the band in both directions and past the frame edge, the column rule checked on every MB), DropAndRefreshSmall (W of 1, 2 and 3 on five columns against ceil(columns / W) + 1), band (the records and both rules against the unit's reference over 4,300 frames). The 1920x1080 run (top_recovery_full_frame) is in make test-long.
    * - DR-7
      - A lost header whose set was already replaced left the reference uninvalidated.
      - high
      - A lost header counts as the loss of every slice of its frame.
-     - Not covered: recovery is not built.
+     - top_recovery: LostHeaders (adaptation every frame and every fourth frame, the default-set slices and the resend byte for byte, the receiver equal to the encoder after recovery).
    * - DR-8
      - A frame cut short by the next start-of-frame record never completed and hung the block.
      - high
@@ -64,7 +64,7 @@ First review
      - Row invalidation did not follow intra chains below the lost rows.
      - medium
      - Rows widen by the vertical range per elapsed frame and then down to the end of the slice.
-     - Not covered: recovery is not built.
+     - top_recovery: IntraChains (reports one and two frames late with intra chains below the lost slice), md_link: test_link_loss (rows A and B of reports on entries 0 to 4 against the testbench's reference), the model's own tests of the widening.
    * - DR-11
      - A parity error left a short restart interval and a later slice met the same entry.
      - medium
@@ -97,7 +97,7 @@ Second review
      - A rejected link frame consumed the pending invalid rows and advanced the refresh records without coding anything.
      - high
      - Rejection is decided first, and pending rows, the forced-intra request and the refresh band change only for an accepted frame (specification, section "Link mode", subsection "Rules across frames").
-     - top_link: IntraRequests and BudgetBelowLimit (a rejected link frame leaves STATUS.REF_BUF and STATUS.INTRA_REQ unchanged and writes nothing), md_link: the region-check test (a rejected frame between a frame with marks and the next accepted one keeps the pending rows). The refresh band belongs to recovery, which is not built. The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
+     - top_link: IntraRequests and BudgetBelowLimit (a rejected link frame leaves STATUS.REF_BUF and STATUS.INTRA_REQ unchanged and writes nothing), md_link: the region-check test (a rejected frame between a frame with marks and the next accepted one keeps the pending rows). The refresh band and the frame history are covered by top_recovery: DescriptorChanges (JPEG and rejected frames between link frames with reports pending, REFRESH_POS unchanged). The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
    * - R2-3
      - A record without TLAST swallowed the next record, and every later record then counted as out of order.
      - high
@@ -107,7 +107,7 @@ Second review
      - A loss report was mapped to rows with the current frame's slice height and vector range instead of the lost frame's.
      - medium
      - Slice height and vertical range are kept for the current and the four previous frames (specification, section "Link mode", subsection "Rules across frames").
-     - Not built. In the test plan, section "Planned for the link mode".
+     - top_recovery: DescriptorChanges (rows per slice, vertical range and W changed between frames, with reports naming the older frames), md_link: test_link_loss.
    * - R2-5
      - The guard did not reserve the restart markers inside a slice, so a one-slice 4096x2176 frame could overrun by about 542 bytes.
      - high
@@ -118,3 +118,69 @@ Second review
      - medium
      - After a parity error the default set is current from the next frame start in both modes until a newly built set replaces it.
      - top_review: ParityAdaptOff.
+
+Review of the recovery plan
+---------------------------
+
+The recovery section of the architecture was detailed against the link mode as built and reviewed again by a reviewer who had not written it. The protocol models and the verification of the recovery RTL found the cases V-1 to V-5 after that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - The last slice of a frame is lost and reported during the next frame. With the report only in the pending rows, MBs of that frame decided after the report still predict from the concealed rows, and the receiver differs for a second frame.
+     - high
+     - A report clears the rows that differ in the current reference (rows A) in the live map at once and ORs the rows widened through the current frame (rows B) into the pending rows (specification, section "Recovery", subsections "Widening" and "Report queue and timing").
+     - top_recovery: LastSliceNextFrame (the last slice reported at several points of the next frame, the receiver equal from the following frame, no MB decided after the bound reading a cleared row).
+   * - RR-2
+     - A lost link header reported during a JPEG frame put the JPEG frame's later slices on the default set under a DHT that names another set.
+     - medium
+     - The lost-header rule applies to link slices only and carries over JPEG frames unchanged.
+     - top_recovery: HeaderDuringJpeg (the JPEG frame against the model and libjpeg-turbo, the next link frame resends the set).
+   * - RR-3
+     - With W = 0 after a run of W > 0, frozen records kept the column and left rules biting at old band edges until the next intra frame.
+     - medium
+     - A frame with W = 0 applies neither rule and gives every column its own sequence number, and the next frame with W > 0 starts its band at column 0.
+     - top_recovery: DescriptorChanges (W from 8 to 0 and back, no MB losing a candidate to the column rule while W = 0), band (W = 0 frames in the random sequences).
+   * - RR-4
+     - Reports about frames before an intra frame marked rows of a frame that matches the receiver, or forced a second intra frame after a size change.
+     - medium
+     - The block keeps the age of the last intra frame, and a report naming a frame before it marks no rows and raises no intra request. The lost-header rule still applies.
+     - top_recovery: ReportsBeforeIntra (slice and header reports naming frames before an intra frame, one of them made intra by a size change), md_link: test_link_loss.
+   * - RR-5
+     - A receiver repeating reports every few cycles kept the report queue from draining, and a frame start that waited for the queue never came.
+     - medium
+     - A report is taken against the frame that is current when its widening starts, and a frame start waits only for a widening in progress, never for the queue.
+     - top_recovery: FullRateReports (reports at full rate across several frame starts, the frame start delayed by at most one widening, every report's outcome equal to the model's), the cycle model of make model.
+   * - V-1
+     - A receiver cannot rebuild the refresh records, because it does not see the band, so it cannot know which intra MBs lack their left samples, and its intra prediction differs from the encoder's.
+     - high
+     - Every link frame header carries the left map of its frame, one bit per MB column, and the receiver takes left availability from it alone (specification, section "Packets").
+     - top_link and top_recovery (every header byte for byte against the model, whose receiver decodes from the map), band (the map against the unit's reference), the model's tests of the map.
+   * - V-2
+     - A report arriving in the frame-start cycle waits for the verdict, about 25 cycles later, so the first bound, counted from the transfer, could not hold (cycle model).
+     - medium
+     - The bound counts from the verdict for a report that arrives between a frame-start cycle and its verdict.
+     - top_recovery: the test of the bound from the verdict (test plan, section "Recovery"), the cycle model of make model.
+   * - V-3
+     - The outcome of a report transferred in the cycle in which the frame-start condition is met was not stated (cycle model).
+     - low
+     - Such a report is taken after the frame's verdict, against the new frame when it is an accepted link frame.
+     - top_recovery: the test of the condition cycle (test plan, section "Recovery"), the cycle model of make model.
+   * - V-4
+     - After a lost header that carried a new set, an intra frame made by a size change codes its slices with that set, and the header report names a frame before the intra frame, so only the lost-header rule follows and the receiver cannot decode the intra frame (message model).
+     - medium
+     - A receiver conceals and reports as lost every slice on a set that it does not hold (specification, section "Recovery", subsection "Lost-header rule").
+     - top_recovery: the test of a lost set before an intra frame (test plan, section "Recovery"), the message model of make model.
+   * - V-5
+     - Reports transferred each at the edge that ends the previous widening keep a widening in progress in every cycle, so a frame start that waits for the widening is held off indefinitely.
+     - medium
+     - One cycle without a take follows every widening, so a frame start waits for at most one widening.
+     - md_link: test_link_loss (the window rule at a frame start), top_recovery: FullRateReports.
+
