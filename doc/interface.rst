@@ -625,7 +625,7 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
      - REFRESH_POS
      - RO
      - 0x00000000
-     - refresh band of the last accepted link frame
+     - refresh band of the last accepted link frame, changed at that frame's verdict
    * - 0x400 to 0x7FC
      - QT
      - RW
