@@ -424,7 +424,7 @@ A slice that ends early leaves as a slice packet with the MBs coded before its e
 
 When a code look-up for an MB of a slice fails parity, jv_pack drops that symbol and every later symbol of the slice, pads the open byte, and closes the slice packet with its length and CRC. The slice's remaining MBs are still decided and written to the reference buffer, and every row of the slice is marked pending invalid. jv_huff makes the default set current. Each slice keeps the set that was current when jv_md decided its first MB, so the first slice after the failing one that uses the default set, named by identifier 0 in its header, is one whose first MB was decided after the failure, and which one that is depends on the timing of the pipeline. Every slice after it in the frame uses the default set too. The frame continues, and it ends with EVENT.FRAME_DONE as any other frame.
 
-A parity error while the frame header reads the code lengths completes the header packet with a CRC over the bytes sent. The frame then ends with no slice packet, as a JPEG frame ends on a parity error (section "Errors"), the reference buffer that it was writing is incomplete, and the next link frame is coded as an intra frame.
+A parity error while the frame header reads the code lengths completes the header packet with every length byte, the failing one included, and the left map, followed by a CRC over the bytes sent. The frame then ends with no slice packet, as a JPEG frame ends on a parity error (section "Errors"), the reference buffer that it was writing is incomplete, and the next link frame is coded as an intra frame.
 
 A write response other than OKAY raises EVENT.AXI_ERR and marks the row of its burst's tile pending invalid. A response that arrives while no burst waits for one only raises EVENT.AXI_ERR. No error stops the block or the write master.
 
