@@ -12,8 +12,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import dct, huffman, records
+from .recovery import LossReport, Recovery, ReportSchedule
 from .regs import (EVENT_NAMES, MODE_JPEG, MODE_LINK, STATUS_CUR_SET_LSB, STATUS_INIT_DONE, STATUS_INTRA_REQ,
-                   STATUS_REF_BUF, STATUS_SET_PENDING)
+                   STATUS_LOST_HDR, STATUS_REF_BUF, STATUS_SET_PENDING)
 
 MAX_WIDTH = 4096
 MAX_HEIGHT = 2176
@@ -136,6 +137,13 @@ class FrameResult:
     went to the reference buffer, marked_rows the rows that the frame's own
     slices marked pending invalid, and ref_valid the reference map that the
     frame was decided against.
+
+    Recovery adds loss_outcomes, (point, recovery.LossOutcome) of every
+    report taken with the frame, band (recovery.Band) of an accepted link
+    frame, left_open, per MB column whether the left rule lets intra MBs use
+    the samples of the MB to the left (what a receiver needs to decode the
+    frame, see link_receiver), and lost_header_in, whether the lost-header
+    rule was in force at the verdict.
     """
 
     frame_num: int
@@ -170,6 +178,10 @@ class FrameResult:
     written: list = field(default_factory=list)
     marked_rows: list = field(default_factory=list)
     ref_valid: list = field(default_factory=list)
+    loss_outcomes: list = field(default_factory=list)
+    band: object = None
+    left_open: list = field(default_factory=list)
+    lost_header_in: bool = False
 
     @property
     def link_packets(self):
@@ -360,6 +372,8 @@ class Encoder:
         # link reference map: every row invalid after reset, nothing pending
         self.ref_valid = [False] * REF_MAP_ROWS
         self.pending_rows = set()
+        self.recovery = Recovery()
+        self.started = False
 
     @staticmethod
     def empty_histogram():
@@ -388,7 +402,58 @@ class Encoder:
             value |= STATUS_REF_BUF
         if self.intra_request:
             value |= STATUS_INTRA_REQ
+        if self.recovery.lost_header:
+            value |= STATUS_LOST_HDR
         return value
+
+    @property
+    def refresh_pos(self):
+        """REFRESH_POS of the last accepted link frame, 0 before the first."""
+        band = self.recovery.band
+        return band.refresh_pos if band is not None else 0
+
+    @property
+    def frame_num(self):
+        """FRAME_NUM, the number of the frame started last (0 after reset)."""
+        return (self.next_frame_num - 1) & FRAME_NUM_MASK if self.started else FIRST_FRAME_NUMBER
+
+    # loss reports
+
+    def loss_report(self, frame, slice_index=0, header=False):
+        """Take one loss report now and apply its outcome (recovery.LossOutcome, which it returns).
+
+        Called between frames this is a report taken with the previous frame
+        as the current one: before the next frame's verdict, so against the
+        history from before that frame. The live map (ref_valid) loses the
+        rows A, or every row, the pending rows take the rows B, and the intra
+        request and the lost-header rule are raised as the outcome says.
+        frame may be a recovery.LossReport, which then stands for all three
+        arguments. Reports at points inside a frame are given to
+        encode_frame(reports=...).
+        """
+        report = frame if isinstance(frame, LossReport) else LossReport(frame & FRAME_NUM_MASK, slice_index, bool(header))
+        outcome = self.recovery.place(report, self.frame_num)
+        if outcome.map_cleared:
+            self.ref_valid[:] = [False] * len(self.ref_valid)
+        for row in outcome.cleared_rows:
+            self.ref_valid[row] = False
+        self.pending_rows.update(outcome.pending_rows)
+        if outcome.intra_request:
+            self.intra_request = True
+        return outcome
+
+    def advance_frames(self, count):
+        """Frame starts of count JPEG frames with ADAPT clear, without coding them.
+
+        FRAME_NUM and the ages of the history move as they would; nothing else
+        of the state changes, so a test reaches a frame-number wrap or an age
+        of 2^15 without coding that many frames.
+        """
+        if count <= 0:
+            return
+        self.next_frame_num = (self.next_frame_num + count) & FRAME_NUM_MASK
+        self.started = True
+        self.recovery.frame_start(count)
 
     def reset(self):
         self.__init__()
@@ -405,6 +470,8 @@ class Encoder:
     def start_frame(self):
         frame_num = self.next_frame_num
         self.next_frame_num = (self.next_frame_num + 1) & FRAME_NUM_MASK
+        self.started = True
+        self.recovery.frame_start()
         return frame_num
 
     def select_set(self, desc):
@@ -481,20 +548,36 @@ class Encoder:
 
     # coding
 
-    def encode_frame(self, desc, qt_banks, record_list, parity_fail=None, **link_options):
+    def encode_frame(self, desc, qt_banks, record_list, parity_fail=None, reports=(), **link_options):
         """Code one frame from its records, up to but not including the next start-of-frame record.
 
         parity_fail=(table, symbol) makes the first look-up of that entry in the
         frame fail its parity check. A descriptor with mode 1 is a link frame,
-        coded by link.encode_frame, which also takes link_options.
+        coded by link.encode_frame, which also takes link_options. reports
+        lists loss reports as (point, report) taken at exact points of the
+        frame, as recovery.ReportSchedule describes; their outcomes are in the
+        result's loss_outcomes and their events in its events.
         """
+        schedule = reports if isinstance(reports, ReportSchedule) else ReportSchedule(reports)
         if int(desc["mode"]) == MODE_LINK:
             from . import link
-            return link.encode_frame(self, desc, qt_banks, record_list, parity_fail, **link_options)
+            return link.encode_frame(self, desc, qt_banks, record_list, parity_fail, reports=schedule,
+                                     **link_options)
         if link_options:
             raise ValueError(f"options {sorted(link_options)} apply to link frames only")
+        result = self.encode_jpeg(desc, qt_banks, record_list, parity_fail, schedule)
+        schedule.take(self, float("inf"))
+        result.loss_outcomes = list(schedule.outcomes)
+        for name, count in schedule.events().items():
+            result.events[name] += count
+        return result
+
+    def encode_jpeg(self, desc, qt_banks, record_list, parity_fail, schedule):
+        """A JPEG frame; reports of the schedule before its start are taken first, the others after it."""
         desc = FrameDesc.from_dict(desc)
+        schedule.take(self, -2)
         frame_num = self.start_frame()
+        schedule.take(self, float("inf"))
         self.select_set(desc)
         self.counting = desc.adapt
         result = FrameResult(frame_num, table_set=self.current, chroma=desc.chroma, set_id=self.set_id)

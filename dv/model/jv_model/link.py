@@ -9,6 +9,7 @@ from . import dct, huffman, records
 from .encoder import (RECORD_EVENTS, REF_MAP_ROWS, FrameResult, IntakeRecord, Job, Symbol, block_symbols, extra_bits,
                       symbol_bits, tuser)
 from .link_intra import LUMA_BLOCKS, code_block, intra_candidate
+from .recovery import ReportSchedule
 from .regs import MODE_LINK
 
 MB_SKIP = 0
@@ -54,9 +55,9 @@ class LinkDesc:
     """The shadowed descriptor fields of a link frame.
 
     Built from the encoder's descriptor dict, which adds to the JPEG keys
-    'lambda', 'vrange_horizontal', 'vrange_vertical', 'ref_base0',
-    'ref_base1', 'ref_stride' and 'ref_chroma' (register values, 0 when
-    absent).
+    'lambda', 'vrange_horizontal', 'vrange_vertical', 'refresh' (the band
+    width W), 'ref_base0', 'ref_base1', 'ref_stride' and 'ref_chroma'
+    (register values, 0 when absent).
     """
 
     chroma: int
@@ -72,6 +73,7 @@ class LinkDesc:
     ref_base: tuple = (0, 0)
     ref_stride: int = 0
     ref_chroma: int = 0
+    refresh: int = 0
 
     @classmethod
     def from_dict(cls, desc):
@@ -89,6 +91,7 @@ class LinkDesc:
             ref_base=(int(desc.get("ref_base0", 0)), int(desc.get("ref_base1", 0))),
             ref_stride=int(desc.get("ref_stride", 0)) & 0xFFFFFF00,
             ref_chroma=int(desc.get("ref_chroma", 0)) & 0xFFFFFF80,
+            refresh=int(desc.get("refresh", 0)) & 0xFF,
         )
 
 
@@ -356,14 +359,27 @@ def region_rows(mb_y, mv_y, rows):
     return range(top, bottom + 1)
 
 
-def region_checks(valid, mb_y, mv, rows):
-    """(skip passes, inter passes) against the reference map valid, one flag per MB row."""
-    return bool(valid[mb_y]), all(valid[row] for row in region_rows(mb_y, mv[1], rows))
+def region_checks(valid, mb_y, mv, rows, recovery=None, mb_x=0, columns=0):
+    """(skip passes, inter passes) against the reference map valid, one flag per MB row.
+
+    With recovery (recovery.Recovery of the frame being coded) the column
+    rule of the refresh band applies as well.
+    """
+    skip_ok = bool(valid[mb_y])
+    inter_ok = all(valid[row] for row in region_rows(mb_y, mv[1], rows))
+    if recovery is not None:
+        skip_ok = skip_ok and recovery.column_allowed(mb_x, 0, columns)
+        inter_ok = inter_ok and recovery.column_allowed(mb_x, mv[0], columns)
+    return skip_ok, inter_ok
 
 
 def candidates(job, table_set, desc, qtables, frame_planes, mb_x, mb_y, top_ok, intra_frame, predictor,
-               checks=(True, True)):
-    """Every candidate of an MB with its b, D and J; checks are the region checks of skip and inter."""
+               checks=(True, True), left_ok=None):
+    """Every candidate of an MB with its b, D and J; checks are the region checks of skip and inter.
+
+    left_ok says whether intra may use the samples of the MB to the left
+    (column above 0 and the left rule), mb_x > 0 when not given.
+    """
     source, prediction, colocated, mv = job.blocks
     skip_ok, inter_ok = checks
     found = []
@@ -377,7 +393,7 @@ def candidates(job, table_set, desc, qtables, frame_planes, mb_x, mb_y, top_ok, 
             found.append(Candidate(MB_INTER, mb_symbols(MB_INTER, quantized, mvd=mvd), 0, rebuilt, 0,
                                    quantized=quantized))
 
-    modes, quantized, rebuilt = intra_candidate(source, frame_planes, mb_x, mb_y, top_ok, qtables)
+    modes, quantized, rebuilt = intra_candidate(source, frame_planes, mb_x, mb_y, top_ok, qtables, left_ok)
     found.append(Candidate(MB_INTRA, mb_symbols(MB_INTRA, quantized, modes=modes), 0, rebuilt, 0,
                            quantized=quantized, modes=modes))
 
@@ -612,7 +628,7 @@ def mark_rows(state, rows):
     state.pending_rows.update(int(row) for row in rows)
 
 
-def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_from=None, lost_rows=()):
+def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_from=None, lost_rows=(), reports=None):
     """Code one link frame (descriptor mode 1) with the cross-frame state of an encoder.Encoder.
 
     record_list holds the frame's 73-beat records (make_link_record), the
@@ -631,8 +647,16 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
     caller gives it as default_from, the slice index, for example from the
     block's slice headers; it must come after the first failing slice.
     lost_rows are MB rows marked by write error responses during the frame.
+
+    reports (a recovery.ReportSchedule or a list of (point, report)) are
+    loss reports taken at exact points of the frame: before its verdict,
+    after it, before the decision of a given MB, or after the last one. The
+    lost-header rule puts every slice whose first MB is decided while it is
+    in force on the default set (identifier 0).
     """
     desc = LinkDesc.from_dict(desc)
+    schedule = reports if isinstance(reports, ReportSchedule) else ReportSchedule(reports or ())
+    schedule.take(state, -2)
     frame_num = state.start_frame()
     state.select_set(desc)
     state.counting = desc.adapt
@@ -654,6 +678,7 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
         result.rejected = True
         result.events["REJECT"] = 1
         result.events["EXTRA_REC"] = len(parsed)
+        finish_reports(state, schedule, result)
         return result
     failing = parity_entries(parity_fail)
     if failing and state.current.name == "default":
@@ -667,7 +692,9 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
     state.ref_buf = 1 - state.ref_buf if state.ref_written else 0
     state.ref_written = True
     result.ref_buf = state.ref_buf
-    result.lengths_carried = not state.link_header_carried
+    result.lost_header_in = state.recovery.lost_header
+    result.lengths_carried = not state.link_header_carried or state.recovery.lost_header
+    state.recovery.lost_header = False
     state.link_header_carried = True
     state.ref_valid = [row not in state.pending_rows for row in range(REF_MAP_ROWS)]
     state.pending_rows = set()
@@ -676,6 +703,9 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
     result.qtables = qtables
     columns, rows = records.mcu_grid(desc.width, desc.height, records.CHROMA_420)
     result.columns, result.rows = columns, rows
+    result.band = state.recovery.accept(frame_num, rows, columns, desc.rows_per_slice, desc.range_y,
+                                        result.intra_frame, desc.refresh)
+    result.left_open = state.recovery.left_open_columns(columns)
     header = header_packet(frame_num, desc, qtables, state.set_id, state.current, result.lengths_carried)
     result.packets.append((tuser(PKT_LINK_HEADER, frame_num, 0), header))
 
@@ -683,6 +713,7 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
     if result.lengths_carried and failing:
         header_abort(state, desc, result, intake)
         mark_rows(state, lost_rows)
+        finish_reports(state, schedule, result)
         return result
 
     rebuilt = {
@@ -690,7 +721,7 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
         "Cb": np.zeros((8 * rows, 8 * columns), dtype=np.int64),
         "Cr": np.zeros((8 * rows, 8 * columns), dtype=np.int64),
     }
-    code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_from)
+    code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_from, schedule)
     result.reconstruction = {name: plane.astype(np.uint8) for name, plane in rebuilt.items()}
     for name in RECORD_EVENTS:
         result.events[name] = intake.events[name]
@@ -710,7 +741,16 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
 
     if desc.adapt:
         state.build(result)
+    finish_reports(state, schedule, result)
     return result
+
+
+def finish_reports(state, schedule, result):
+    """Take the reports left for the end of the frame and gather every outcome and event."""
+    schedule.take(state, float("inf"))
+    result.loss_outcomes = list(schedule.outcomes)
+    for name, count in schedule.events().items():
+        result.events[name] += count
 
 
 def header_abort(state, desc, result, intake):
@@ -746,18 +786,23 @@ def header_abort(state, desc, result, intake):
         state.build(result)
 
 
-def code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_from):
-    """Decide, pack and reconstruct every MB taken from a record."""
+def code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_from, schedule):
+    """Decide, pack and reconstruct every MB taken from a record, taking scheduled reports between them."""
     columns, rows = result.columns, result.rows
     spare = desc.budget - SLICE_RESERVE
     frame_set, frame_id = state.current, state.set_id
-    valid = state.ref_valid
+    recovery = state.recovery
     first_failure = None
+    lost_header_slices = False
 
     for slice_index, first_row in enumerate(range(0, rows, desc.rows_per_slice)):
+        schedule.take(state, first_row * columns)
         on_default = default_from is not None and slice_index >= default_from
         if on_default and first_failure is None:
             raise ValueError(f"slice {slice_index} uses the default set, and no earlier slice failed parity")
+        # the set is fixed when the slice's first MB is decided
+        lost_header_slices = lost_header_slices or recovery.lost_header
+        on_default = on_default or lost_header_slices
         table_set = huffman.DEFAULT_SET if on_default else frame_set
         slice_failing = frozenset() if on_default else failing
         bound = fallback_bound(table_set)
@@ -768,6 +813,7 @@ def code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_
         used = 0
         for j in range(slice_mbs):
             position = first_row * columns + j
+            schedule.take(state, position)
             mb_y, mb_x = divmod(position, columns)
             if mb_x == 0:
                 predictor = (0, 0)
@@ -781,9 +827,9 @@ def code_slices(state, desc, qtables, intake, rebuilt, result, failing, default_
 
             job = Job(position, intake.blocks[position])
             mv = job.blocks[3]
-            checks = region_checks(valid, mb_y, mv, rows)
+            checks = region_checks(state.ref_valid, mb_y, mv, rows, recovery, mb_x, columns)
             found = candidates(job, table_set, desc, qtables, rebuilt, mb_x, mb_y, mb_y > first_row,
-                               result.intra_frame, predictor, checks)
+                               result.intra_frame, predictor, checks, result.left_open[mb_x])
             chosen, allowed, forced, event = decide(found, spare, used, slice_mbs - j, bound)
             intra = next(candidate for candidate in found if candidate.mb_type == MB_INTRA)
             decision = MbDecision(

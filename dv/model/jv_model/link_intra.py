@@ -64,15 +64,18 @@ def choose_mode(source, predictions):
     return best[1]
 
 
-def intra_candidate(source, frame, mb_x, mb_y, top_ok, qtables):
+def intra_candidate(source, frame, mb_x, mb_y, top_ok, qtables, left_ok=None):
     """Intra candidate of an MB from the current frame's reconstruction so far.
 
     source and frame are dicts of planes, source holding the MB's own samples
     (Y 16x16, Cb and Cr 8x8) and frame the whole reconstruction. top_ok is
-    False in the first MB row of a slice. Returns (modes, quantized blocks in
-    coding order, reconstruction dict).
+    False in the first MB row of a slice, and left_ok False where the
+    samples of the MB to the left may not be used (column 0, or the left rule
+    of the refresh band), which also takes the corners that need them.
+    Returns (modes, quantized blocks in coding order, reconstruction dict).
     """
-    left_ok = mb_x > 0
+    if left_ok is None or mb_x == 0:
+        left_ok = mb_x > 0
     top, left = 16 * mb_y, 16 * mb_x
 
     # luma neighbors around the MB, row 0 and column 0 of work

@@ -22,6 +22,7 @@ SLICE_BYTES = 0x084
 SLICE_BYTES_MAX = 0x088
 BUILD_CYCLES = 0x08C
 FB_BOUND = 0x090
+REFRESH_POS = 0x094
 QT_BASE = 0x400
 QT_END = 0x7FC
 
@@ -41,6 +42,8 @@ EVENT_NAMES = (
     "FRAME_DONE",
     "BUILD_DONE",
     "AXI_ERR",
+    "LOSS_ERR",
+    "LOSS_INTRA",
 )
 EVENT_BIT = {name: bit for bit, name in enumerate(EVENT_NAMES)}
 NUM_EVENTS = len(EVENT_NAMES)
@@ -56,6 +59,9 @@ STATUS_CUR_SET_LSB = 4
 STATUS_CUR_SET_MASK = 0x3 << STATUS_CUR_SET_LSB
 STATUS_REF_BUF = 1 << 6
 STATUS_INTRA_REQ = 1 << 7
+STATUS_LOST_HDR = 1 << 8
+STATUS_LOSS_BUSY = 1 << 9
+REFRESH_POS_BAND = 1 << 8
 CUR_SET_DEFAULT = 0
 CUR_SET_HALF0 = 1
 CUR_SET_HALF1 = 2
@@ -64,7 +70,7 @@ CUR_SET_CODE = {"default": CUR_SET_DEFAULT, "half0": CUR_SET_HALF0, "half1": CUR
 MODE_JPEG = 0
 MODE_LINK = 1
 
-READ_ONLY = (ID, STATUS, FRAME_NUM, SLICE_BITS, SLICE_BYTES, BUILD_CYCLES, FB_BOUND)
+READ_ONLY = (ID, STATUS, FRAME_NUM, SLICE_BITS, SLICE_BYTES, BUILD_CYCLES, FB_BOUND, REFRESH_POS)
 
 # any write clears these
 CLEAR_ON_WRITE = (SLICE_BYTES_MAX,) + tuple(CNT_BASE + 4 * bit for bit in range(NUM_EVENTS))
@@ -107,6 +113,7 @@ RESET_VALUE = {
     SLICE_BYTES_MAX: 0,
     BUILD_CYCLES: 0,
     FB_BOUND: 0,
+    REFRESH_POS: 0,
 }
 for _bit in range(NUM_EVENTS):
     RESET_VALUE[CNT_BASE + 4 * _bit] = 0
@@ -163,6 +170,8 @@ def status_fields(value):
         "cur_set": (value & STATUS_CUR_SET_MASK) >> STATUS_CUR_SET_LSB,
         "ref_buf": bool(value & STATUS_REF_BUF),
         "intra_req": bool(value & STATUS_INTRA_REQ),
+        "lost_hdr": bool(value & STATUS_LOST_HDR),
+        "loss_busy": bool(value & STATUS_LOSS_BUSY),
     }
 
 
@@ -171,7 +180,7 @@ def vrange(horizontal, vertical):
 
 
 def desc_from_registers(ctrl_value, size_value, slice_value, budget_value, lambda_value=0, vrange_value=0,
-                        ref_values=(0, 0, 0, 0)):
+                        ref_values=(0, 0, 0, 0), refresh_value=0):
     """The shadowed descriptor of a frame, as Encoder.encode_frame takes it.
 
     ref_values are REF_BASE0, REF_BASE1, REF_STRIDE and REF_CHROMA.
@@ -188,6 +197,7 @@ def desc_from_registers(ctrl_value, size_value, slice_value, budget_value, lambd
         "lambda": lambda_value & 0xFFFF,
         "vrange_horizontal": vrange_value & 0xFF,
         "vrange_vertical": (vrange_value >> 16) & 0xFF,
+        "refresh": refresh_value & 0xFF,
         "ref_base0": ref_values[0] & WRITE_MASK[REF_BASE0],
         "ref_base1": ref_values[1] & WRITE_MASK[REF_BASE1],
         "ref_stride": ref_values[2] & WRITE_MASK[REF_STRIDE],
