@@ -100,7 +100,9 @@ class DecodedSlice:
 
     end is "whole" when every MB of the slice was decoded, "ended" when the
     data stopped cleanly after fewer MBs (an empty slice included), and
-    "truncated" when the data stopped inside an MB.
+    "truncated" when the data stopped inside an MB. A slice concealed whole
+    ends "lost" when its packet did not arrive and "unknown set" when it
+    named a table set that the decoder does not hold.
     """
 
     index: int
@@ -196,10 +198,12 @@ class LinkDecoder:
         self.decoded = []
         self.slices = []
         self.header = None
+        self.left_open = []
 
     # headers
 
-    def parse_header(self, data):
+    def parse_header(self, data, strict=True):
+        """The frame header; without strict, a set that is neither carried nor held is allowed."""
         check_crc(data, "frame header")
         if data[:3] != b"\x4a\x56\x00":
             raise LinkError(f"frame header sync {data[:3].hex()}")
@@ -244,7 +248,7 @@ class LinkDecoder:
                     raise LinkError("set 0 carries lengths other than the default set's")
             self.tables = tables
             self.set_id = header.set_id
-        elif self.tables is None or header.set_id != self.set_id:
+        elif strict and (self.tables is None or header.set_id != self.set_id):
             raise LinkError(f"set {header.set_id} is not carried and the decoder holds set {self.set_id}")
         return header
 
@@ -270,8 +274,15 @@ class LinkDecoder:
 
     # frames
 
-    def decode_frame(self, packets, partial=False):
-        """Decode one frame's packets; returns {Y, Cb, Cr} uint8 planes and keeps them as the reference."""
+    def decode_frame(self, packets, partial=False, left_open=None):
+        """Decode one frame's packets; returns {Y, Cb, Cr} uint8 planes and keeps them as the reference.
+
+        left_open lists, per MB column, whether intra MBs may use the samples
+        of the MB to the left (the left rule of the refresh band); the stream
+        does not carry it, so it comes from the sender's configuration (for
+        the model, the encoder's FrameResult.left_open). Without it every
+        column above 0 may.
+        """
         datas = unpack_packets(packets)
         if not datas:
             raise LinkError("no packets")
@@ -282,6 +293,21 @@ class LinkDecoder:
         slices = -(-header.rows // header.rows_per_slice)
         if len(datas) != 1 + slices:
             raise LinkError(f"{len(datas) - 1} slice packets, {slices} expected")
+        return self.decode_body(header, {index: datas[1 + index] for index in range(slices)}, partial, left_open)
+
+    def decode_body(self, header, slice_datas, partial=False, left_open=None, conceal_unknown=False):
+        """Decode the slices of a frame whose header is parsed; slice_datas maps index to (TUSER, bytes).
+
+        A slice missing from slice_datas is lost and concealed whole with the
+        co-located MBs of the reference. With conceal_unknown, a slice whose
+        table set the decoder does not hold is treated as lost too.
+        """
+        slices = -(-header.rows // header.rows_per_slice)
+        if left_open is None:
+            left_open = [column > 0 for column in range(header.columns)]
+        if len(left_open) < header.columns:
+            raise LinkError(f"left availability of {len(left_open)} columns for {header.columns}")
+        self.left_open = list(left_open)
 
         planes = {
             "Y": np.zeros((16 * header.rows, 16 * header.columns), dtype=np.int64),
@@ -294,14 +320,33 @@ class LinkDecoder:
         self.slices = []
         on_default = False
         for index in range(slices):
-            user, data = datas[1 + index]
-            reader = Reader(self.check_slice(data, header, index, user))
-            set_id = data[7]
-            if on_default and set_id != 0:
-                raise LinkError(f"slice {index}: set {set_id} after an earlier slice of the frame used the default")
-            on_default = set_id == 0
-            tables = self.defaults if set_id == 0 else self.tables
             first_row = index * header.rows_per_slice
+            entry = slice_datas.get(index)
+            tables = None
+            if entry is not None:
+                user, data = entry
+                reader = Reader(self.check_slice(data, header, index, user))
+                set_id = data[7]
+                if on_default and set_id != 0:
+                    raise LinkError(f"slice {index}: set {set_id} after an earlier slice of the frame used the "
+                                    "default")
+                on_default = set_id == 0
+                if set_id == 0:
+                    tables = self.defaults
+                elif self.tables is not None and set_id == self.set_id:
+                    tables = self.tables
+                elif not conceal_unknown:
+                    raise LinkError(f"slice {index}: set {set_id} is not held")
+            if tables is None:
+                for mb_y in range(first_row, min(first_row + header.rows_per_slice, header.rows)):
+                    for mb_x in range(header.columns):
+                        self.mbs.append(None)
+                        self.decoded.append(False)
+                        self.conceal(planes, mb_x, mb_y)
+                self.slice_bits.append(0)
+                self.slices.append(DecodedSlice(index, None if entry is None else set_id, 0,
+                                                "lost" if entry is None else "unknown set", 0))
+                continue
             end = "whole"
             count = 0
             for mb_y in range(first_row, min(first_row + header.rows_per_slice, header.rows)):
@@ -318,7 +363,7 @@ class LinkDecoder:
                     count += 1
                     if mb.mb_type == 1:
                         mb.mv = (vector[0] + mb.mvd[0], vector[1] + mb.mvd[1])
-                    self.rebuild(mb, planes, header, mb_x, mb_y, mb_y > first_row)
+                    self.rebuild(mb, planes, header, mb_x, mb_y, mb_y > first_row, self.left_open[mb_x])
                     vector = mb.mv if mb.mb_type == 1 else (0, 0)
             self.slice_bits.append(reader.position)
             self.slices.append(DecodedSlice(index, set_id, count, end, reader.position))
@@ -419,8 +464,8 @@ class LinkDecoder:
 
     # reconstruction
 
-    def rebuild(self, mb, planes, header, mb_x, mb_y, top_ok):
-        left_ok = mb_x > 0
+    def rebuild(self, mb, planes, header, mb_x, mb_y, top_ok, left_ok=None):
+        left_ok = mb_x > 0 if left_ok is None else left_ok and mb_x > 0
         if mb.mb_type in (0, 1):
             if self.reference is None or self.reference["Y"].shape != planes["Y"].shape:
                 raise LinkError(f"MB ({mb_x}, {mb_y}) is predicted, and the decoder holds no reference "
