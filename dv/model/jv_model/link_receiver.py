@@ -25,11 +25,16 @@ class Reception:
     unknown: list = field(default_factory=list)
     reconstruction: dict | None = None
 
-    def reports(self):
-        """Reports for this frame's losses: the header, or each lost slice packet."""
+    def reports(self, unknown=False):
+        """Reports for this frame's losses: the header, or each lost slice packet.
+
+        With unknown, the slices concealed for a table set that the receiver
+        does not hold are reported as lost too.
+        """
         if self.header_lost:
             return [LossReport(self.frame_num, 0, True)]
-        return [LossReport(self.frame_num, index, False) for index in self.lost]
+        indices = sorted(self.lost + self.unknown) if unknown else self.lost
+        return [LossReport(self.frame_num, index, False) for index in indices]
 
 
 class LinkReceiver:

@@ -582,3 +582,36 @@ def test_drop_and_refresh_target(rng, build_dir, width):
 def test_drop_without_refresh_does_not_recover(rng):
     frames, _, matches, _ = drop_and_refresh(rng, 6, 4, 0, after_frames=8)
     assert not any(matches[5:]), "the drops were flushed without refresh, so the target test proves little"
+
+
+def test_set_of_a_lost_header_used_by_an_intra_frame(rng):
+    # frame 2 installs set 2 and its header is lost; frame 3 is intra, codes slice 0 with set 2 and takes
+    # the header report before slice 1, a frame before the last intra frame, so only the set rule applies
+    # and nothing marks the slice that the receiver cannot decode
+    scene = Scene(rng, 3, 2)
+    state = encoder.Encoder()
+    receiver = LinkReceiver()
+    frame = link_desc(3, 2, rows_per_slice=1)
+    for number in range(3):
+        result = state.encode_frame(dict(frame, adapt=True), BANKS, scene.next_frame(state.reference))
+        got = receiver.receive(result.frame_num, drop_packets(result.packets, {"header"} if number == 2 else ()),
+                               result.left_open)
+    # a size change makes frame 3 intra
+    scene = Scene(rng, 4, 2)
+    frame = link_desc(4, 2, rows_per_slice=1)
+    result = state.encode_frame(frame, BANKS, scene.next_frame(None), reports=[(4, got.reports()[0])])
+    assert result.intra_frame and result.loss_outcomes[0][1].kind == "header_before_intra"
+    assert [outcome.set_id for outcome in result.slices] == [2, 0] and not result.lengths_carried
+    got = receiver.receive(result.frame_num, result.packets, result.left_open)
+    assert got.unknown == [0] and not got.lost
+    # reporting the slice it could not decode brings the receiver back one frame later
+    pending = got.reports(unknown=True)
+    assert pending == [LossReport(result.frame_num, 0)]
+    matches = []
+    for _ in range(3):
+        result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference),
+                                    reports=[(2, report) for report in pending])
+        pending = []
+        got = receiver.receive(result.frame_num, result.packets, result.left_open)
+        matches.append(same_picture(got.reconstruction, result.reconstruction))
+    assert matches[1:] == [True, True]
