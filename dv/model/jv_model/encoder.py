@@ -431,7 +431,10 @@ class Encoder:
         arguments. Reports at points inside a frame are given to
         encode_frame(reports=...).
         """
-        report = frame if isinstance(frame, LossReport) else LossReport(frame & FRAME_NUM_MASK, slice_index, bool(header))
+        if isinstance(frame, LossReport):
+            report = frame
+        else:
+            report = LossReport(frame & FRAME_NUM_MASK, slice_index, bool(header))
         outcome = self.recovery.place(report, self.frame_num)
         if outcome.map_cleared:
             self.ref_valid[:] = [False] * len(self.ref_valid)

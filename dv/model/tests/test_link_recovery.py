@@ -532,11 +532,12 @@ def test_reported_header_loss_recovers(rng):
 
 # drop and refresh
 
-def drop_and_refresh(rng, columns, rows, width, drop_frames=4, after_frames=None):
+def drop_and_refresh(rng, columns, rows, width, drop_frames=4, after_frames=None, drop_width=None):
     """Frames until the receiver matches the encoder again after the last of random unreported slice drops.
 
     Frames 1 to drop_frames lose random slices, and nothing is reported.
-    Returns (frames from the last drop to the first frame from which every
+    drop_width, when given, is the band width of the frames up to the last
+    drop, width that of the later ones. Returns (frames from the last drop to the first frame from which every
     frame matches, the target ceil(columns / W) + 1, the match of every
     frame, and the number of skip and inter MBs coded).
     """
@@ -550,6 +551,8 @@ def drop_and_refresh(rng, columns, rows, width, drop_frames=4, after_frames=None
     matches = []
     predicted = 0
     for number in range(1 + drop_frames + after_frames):
+        if drop_width is not None:
+            frame["refresh"] = drop_width if number <= drop_frames else width
         result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference))
         predicted += sum(kind in ("skip", "inter") for kind in result.mcu_kinds)
         drops = set()
@@ -615,3 +618,34 @@ def test_set_of_a_lost_header_used_by_an_intra_frame(rng):
         got = receiver.receive(result.frame_num, result.packets, result.left_open)
         matches.append(same_picture(got.reconstruction, result.reconstruction))
     assert matches[1:] == [True, True]
+
+
+def test_refresh_resumes_after_w0(rng):
+    for _ in range(2):
+        frames, target, matches, _ = drop_and_refresh(rng, 6, 4, 4, drop_width=0)
+        assert not all(matches[1:5])
+        assert frames <= target, f"matched again after {frames} frames, target {target}: {matches}"
+
+
+def test_left_rule_in_intra_mbs(rng):
+    scene = Scene(rng, 6, 3)
+    state = encoder.Encoder()
+    receiver = LinkReceiver()
+    assuming_open = LinkReceiver()
+    closed_intra = 0
+    differs = False
+    for _ in range(8):
+        result = state.encode_frame(link_desc(6, 3, rows_per_slice=3, refresh=2, weight=20), BANKS,
+                                    scene.next_frame(state.reference))
+        for decision in result.decisions:
+            if decision.mb_type == link.MB_INTRA and decision.x and not result.left_open[decision.x]:
+                closed_intra += 1
+                # Y0 and Y2 take no mode that needs the left samples
+                assert decision.modes[0] in (0, 2) and decision.modes[2] in (0, 2)
+        got = receiver.receive(result.frame_num, result.packets, result.left_open)
+        assert same_picture(got.reconstruction, result.reconstruction)
+        open_view = assuming_open.receive(result.frame_num, result.packets)
+        differs = differs or not same_picture(open_view.reconstruction, result.reconstruction)
+    assert closed_intra
+    # a receiver that does not know the band decodes those MBs differently
+    assert differs
