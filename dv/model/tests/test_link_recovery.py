@@ -649,3 +649,76 @@ def test_left_rule_in_intra_mbs(rng):
     assert closed_intra
     # a receiver that does not know the band decodes those MBs differently
     assert differs
+
+
+def run_with_receiver(scene, state, receiver, frames, drops, report_at, widths=None, adapt=None, late=1):
+    """Code frames with the given drops; each frame's reports are taken late frames later before MB report_at.
+
+    frames is a list of descriptors, drops maps a frame index to the set of
+    lost packets, and the result is the list of receiver matches.
+    """
+    matches = []
+    waiting = {}
+    for number, frame in enumerate(frames):
+        reports = [(report_at, report) for report in waiting.pop(number, [])]
+        result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference), reports=reports)
+        got = receiver.receive(result.frame_num, drop_packets(result.packets, drops.get(number, ())),
+                               result.left_open)
+        if got.reports():
+            waiting.setdefault(number + late, []).extend(got.reports())
+        matches.append(same_picture(got.reconstruction, result.reconstruction))
+    return matches
+
+
+@pytest.mark.parametrize("late", [1, 2])
+def test_reports_one_and_two_frames_late_next_to_the_band(rng, late):
+    scene = Scene(rng, 6, 8)
+    frames = [link_desc(6, 8, rows_per_slice=2, refresh=2, range_y=16, weight=1000)] * 7
+    matches = run_with_receiver(scene, encoder.Encoder(), LinkReceiver(), frames, {2: {1, 3}}, 5, late=late)
+    assert matches[:2] == [True, True] and not matches[2]
+    assert all(matches[3 + late:]), matches
+
+
+@pytest.mark.parametrize("every", [1, 4])
+def test_lost_headers_with_adaptation(rng, every):
+    scene = Scene(rng, 3, 4)
+    frames = [link_desc(3, 4, rows_per_slice=1, adapt=number % every == 0) for number in range(9)]
+    state = encoder.Encoder()
+    matches = run_with_receiver(scene, state, LinkReceiver(), frames, {3: {"header"}, 6: {"header"}}, 4)
+    assert not matches[3] and not matches[6]
+    assert matches[:3] == [True] * 3 and matches[5] and all(matches[8:]), matches
+
+
+def test_reports_across_a_change_of_slice_rows_and_range(rng):
+    state = history_state([(12, 2, 16, False), (12, 3, 40, False), (12, 4, 8, False)])
+    outcome = state.place(LossReport(0, 2), 2)
+    # rows 4-5 of frame 0, widened by 3 rows through frame 1 (slices of 3 rows), then by 1 through frame 2
+    assert outcome.widened == [(4, 5), (1, 8), (0, 11)]
+    scene = Scene(rng, 3, 6)
+    frames = [link_desc(3, 6, rows_per_slice=2, range_y=16, weight=400),
+              link_desc(3, 6, rows_per_slice=2, range_y=16, weight=400),
+              link_desc(3, 6, rows_per_slice=3, range_y=40, weight=400),
+              link_desc(3, 6, rows_per_slice=1, range_y=8, weight=400),
+              link_desc(3, 6, rows_per_slice=1, range_y=8, weight=400),
+              link_desc(3, 6, rows_per_slice=1, range_y=8, weight=400)]
+    matches = run_with_receiver(scene, encoder.Encoder(), LinkReceiver(), frames, {1: {2}}, 7, late=2)
+    assert not matches[1] and all(matches[4:]), matches
+
+
+def test_rejected_link_frame_keeps_pending_rows_and_band(rng):
+    scene = Scene(rng, 4, 3)
+    state = encoder.Encoder()
+    frame = link_desc(4, 3, rows_per_slice=1, refresh=1)
+    for _ in range(3):
+        state.encode_frame(frame, BANKS, scene.next_frame(state.reference))
+    state.loss_report(state.frame_num, 1)
+    before = (copy.deepcopy(state.recovery.cur_records), copy.deepcopy(state.recovery.ref_records),
+              state.recovery.band, state.refresh_pos, set(state.pending_rows))
+    rejected = state.encode_frame(dict(frame, budget=100), BANKS, scene.next_frame(state.reference))
+    assert rejected.rejected
+    after = (state.recovery.cur_records, state.recovery.ref_records, state.recovery.band, state.refresh_pos,
+             state.pending_rows)
+    assert after == before and before[4] == {1}
+    result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference))
+    assert result.ref_valid[:3] == [True, False, True]
+    assert result.band.first == before[2].first + 1 and result.band.seq == before[2].seq + 1
