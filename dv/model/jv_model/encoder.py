@@ -394,7 +394,12 @@ class Encoder:
         return self.intra_request
 
     def status(self):
-        """STATUS as read between frames, FRAME_OPEN and BUILD_BUSY low."""
+        """STATUS as read between frames, FRAME_OPEN and BUILD_BUSY low.
+
+        LOST_HDR follows the lost-header rule. The model takes each report at
+        once, so LOSS_BUSY reads 0 here, as it does once the report queue has
+        drained and the last widening has ended.
+        """
         value = STATUS_INIT_DONE | (self.cur_set << STATUS_CUR_SET_LSB)
         if self.set_pending:
             value |= STATUS_SET_PENDING

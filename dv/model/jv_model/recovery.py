@@ -314,7 +314,9 @@ class ReportSchedule:
       Encoder.loss_report between this frame and the next.
 
     Reports at one point are taken in the order given. In a JPEG or rejected
-    frame every point after "start" is the same as "verdict".
+    frame every point after "start" is the same as "verdict". A schedule is
+    used up by the frame that takes it; encode_frame makes a new one from a
+    list on every call, so a list can be given to a copy of the encoder too.
     """
 
     def __init__(self, items=()):
