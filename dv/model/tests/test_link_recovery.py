@@ -722,3 +722,34 @@ def test_rejected_link_frame_keeps_pending_rows_and_band(rng):
     result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference))
     assert result.ref_valid[:3] == [True, False, True]
     assert result.band.first == before[2].first + 1 and result.band.seq == before[2].seq + 1
+
+
+@pytest.mark.parametrize("run", range(3))
+def test_random_losses_reported_in_the_next_frame(rng, run):
+    # every loss is reported during the next frame at a random point, so a frame matches whenever neither
+    # it nor the frame before it lost a packet
+    columns, rows = 4, 4
+    scene = Scene(rng, columns, rows)
+    state = encoder.Encoder()
+    receiver = LinkReceiver()
+    rows_per_slice = int(rng.integers(1, 3))
+    slices = -(-rows // rows_per_slice)
+    waiting = []
+    lost = []
+    for number in range(12):
+        frame = link_desc(columns, rows, rows_per_slice=rows_per_slice, refresh=int(rng.integers(0, 3)),
+                          range_y=int(rng.choice([8, 16, 40])), weight=int(rng.choice([20, 400])),
+                          adapt=bool(rng.integers(0, 2)))
+        point = rng.choice(["start", "verdict", "end", int(rng.integers(0, columns * rows))])
+        point = int(point) if str(point).isdigit() else str(point)
+        result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference),
+                                    reports=[(point, report) for report in waiting])
+        drops = set()
+        if number and rng.random() < 0.4:
+            drops = {"header"} if rng.random() < 0.3 else {int(rng.integers(0, slices))}
+        got = receiver.receive(result.frame_num, drop_packets(result.packets, drops), result.left_open)
+        waiting = got.reports()
+        lost.append(bool(drops))
+        same = same_picture(got.reconstruction, result.reconstruction)
+        if not lost[-1] and not (number and lost[-2]):
+            assert same, f"frame {number}: losses {lost}, point {point}"
