@@ -174,18 +174,22 @@ def test_report_naming_the_current_frame_end_to_end(rng):
     assert point == 5 and outcome.kind == "slice" and outcome.entry == 0 and outcome.pending == (2, 3)
     assert state.ref_valid[:4] == [True] * 4 and valid_before[:4] == [True] * 4
     assert result.events["LOSS"] == 1 and not result.events["LOSS_ERR"]
-    later = state.encode_frame(frame, BANKS, scene.next_frame(state.reference))
+    later = state.encode_frame(dict(frame, adapt=True), BANKS, scene.next_frame(state.reference))
     assert later.ref_valid[:4] == [True, True, False, False]
     assert not any(decision.skip_ok for decision in later.decisions[6:])
 
-    header = state.encode_frame(frame, BANKS, scene.next_frame(state.reference), reports=[(0, (3, 0, True))])
-    assert header.loss_outcomes[0][1].kind == "header"
+    # frame 3 installs a built set and takes a report on its own header before MB 0
+    header = state.encode_frame(dict(frame, adapt=True), BANKS, scene.next_frame(state.reference),
+                                reports=[(0, (3, 0, True))])
+    assert header.loss_outcomes[0][1].kind == "header" and header.set_id == 1
     assert header.events["LOSS_INTRA"] == 1
     assert all(decision.table_set == "default" for decision in header.decisions)
+    assert [outcome.set_id for outcome in header.slices] == [0, 0]
     assert state.status() & regs.STATUS_LOST_HDR and state.intra_req
     assert header.ref_valid[:4] == state.ref_valid[:4]
     following = state.encode_frame(frame, BANKS, scene.next_frame(state.reference))
     assert following.intra_frame and following.lengths_carried and following.lost_header_in
+    assert following.set_id == 1 and [outcome.set_id for outcome in following.slices] == [1, 1]
     assert not state.status() & regs.STATUS_LOST_HDR
 
 
