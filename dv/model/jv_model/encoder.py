@@ -141,8 +141,8 @@ class FrameResult:
     Recovery adds loss_outcomes, (point, recovery.LossOutcome) of every
     report taken with the frame, band (recovery.Band) of an accepted link
     frame, left_open, per MB column whether the left rule lets intra MBs use
-    the samples of the MB to the left (what a receiver needs to decode the
-    frame, see link_receiver), and lost_header_in, whether the lost-header
+    the samples of the MB to the left (the left map of its header), and
+    lost_header_in, whether the lost-header
     rule was in force at the verdict.
     """
 

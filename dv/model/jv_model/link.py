@@ -447,7 +447,16 @@ def with_crc(body):
     return bytes(body) + crc32(body).to_bytes(4, "big")
 
 
-def header_packet(frame_num, desc, qtables, set_id, table_set, carry):
+def left_map(left_open):
+    """The left map of a frame header: bit 7 - (x mod 8) of byte x // 8 set when column x has its left samples."""
+    data = bytearray((len(left_open) + 7) // 8)
+    for column, available in enumerate(left_open):
+        if available:
+            data[column // 8] |= 0x80 >> (column % 8)
+    return bytes(data)
+
+
+def header_packet(frame_num, desc, qtables, set_id, table_set, carry, left_open):
     body = bytearray(SYNC + bytes((KIND_HEADER,)))
     body += frame_num.to_bytes(2, "big")
     body += desc.width.to_bytes(2, "big") + desc.height.to_bytes(2, "big")
@@ -457,6 +466,7 @@ def header_packet(frame_num, desc, qtables, set_id, table_set, carry):
     body += bytes((set_id, int(carry)))
     if carry:
         body += code_lengths(table_set)
+    body += left_map(left_open)
     return with_crc(body)
 
 
@@ -706,7 +716,8 @@ def encode_frame(state, desc, qt_banks, record_list, parity_fail=None, default_f
     result.band = state.recovery.accept(frame_num, rows, columns, desc.rows_per_slice, desc.range_y,
                                         result.intra_frame, desc.refresh)
     result.left_open = state.recovery.left_open_columns(columns)
-    header = header_packet(frame_num, desc, qtables, state.set_id, state.current, result.lengths_carried)
+    header = header_packet(frame_num, desc, qtables, state.set_id, state.current, result.lengths_carried,
+                           result.left_open)
     result.packets.append((tuser(PKT_LINK_HEADER, frame_num, 0), header))
 
     intake = link_intake(parsed, columns, rows, desc.rows_per_slice)

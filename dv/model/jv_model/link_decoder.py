@@ -92,6 +92,7 @@ class FrameHeader:
     carried: bool
     columns: int = 0
     rows: int = 0
+    left_open: list = field(default_factory=list)
 
 
 @dataclass
@@ -157,6 +158,20 @@ def unpack_packets(packets):
     return datas
 
 
+def left_map_bytes(columns):
+    return -(-columns // 8)
+
+
+def parse_left_map(data, columns):
+    """Per MB column, whether the left map gives it the samples of the MB to the left."""
+    bits = [bool(data[column // 8] & (0x80 >> (column % 8))) for column in range(8 * len(data))]
+    if bits[0]:
+        raise LinkError("left map marks column 0")
+    if any(bits[columns:]):
+        raise LinkError(f"left map marks a column past column {columns - 1}")
+    return bits[:columns]
+
+
 def check_crc(data, label):
     if len(data) < 4:
         raise LinkError(f"{label}: packet of {len(data)} bytes")
@@ -198,7 +213,6 @@ class LinkDecoder:
         self.decoded = []
         self.slices = []
         self.header = None
-        self.left_open = []
 
     # headers
 
@@ -212,14 +226,16 @@ class LinkDecoder:
         carried = data[140]
         if carried not in (0, 1):
             raise LinkError(f"code-length flag {carried}")
-        expected = HEADER_FIXED + (LENGTH_BYTES if carried else 0) + 4
-        if len(data) != expected:
-            raise LinkError(f"frame header of {len(data)} bytes, {expected} expected")
         width = int.from_bytes(data[5:7], "big")
         height = int.from_bytes(data[7:9], "big")
         rows_per_slice = int.from_bytes(data[9:11], "big")
         if not 1 <= width <= 4096 or not 1 <= height <= 2176 or rows_per_slice == 0:
             raise LinkError(f"size {width}x{height}, {rows_per_slice} rows per slice")
+        columns = -(-width // 16)
+        map_at = HEADER_FIXED + (LENGTH_BYTES if carried else 0)
+        expected = map_at + left_map_bytes(columns) + 4
+        if len(data) != expected:
+            raise LinkError(f"frame header of {len(data)} bytes, {expected} expected")
         qtables = []
         for table in range(2):
             entries = data[11 + 64 * table:75 + 64 * table]
@@ -231,8 +247,9 @@ class LinkDecoder:
             qtables.append(natural)
         header = FrameHeader(int.from_bytes(data[3:5], "big"), width, height, rows_per_slice, qtables,
                              data[139], bool(carried))
-        header.columns = -(-width // 16)
+        header.columns = columns
         header.rows = -(-height // 16)
+        header.left_open = parse_left_map(data[map_at:map_at + left_map_bytes(columns)], columns)
 
         if carried:
             lengths = data[HEADER_FIXED:HEADER_FIXED + LENGTH_BYTES]
@@ -274,15 +291,8 @@ class LinkDecoder:
 
     # frames
 
-    def decode_frame(self, packets, partial=False, left_open=None):
-        """Decode one frame's packets; returns {Y, Cb, Cr} uint8 planes and keeps them as the reference.
-
-        left_open lists, per MB column, whether intra MBs may use the samples
-        of the MB to the left (the left rule of the refresh band); the stream
-        does not carry it, so it comes from the sender's configuration (for
-        the model, the encoder's FrameResult.left_open). Without it every
-        column above 0 may.
-        """
+    def decode_frame(self, packets, partial=False):
+        """Decode one frame's packets; returns {Y, Cb, Cr} uint8 planes and keeps them as the reference."""
         datas = unpack_packets(packets)
         if not datas:
             raise LinkError("no packets")
@@ -293,21 +303,17 @@ class LinkDecoder:
         slices = -(-header.rows // header.rows_per_slice)
         if len(datas) != 1 + slices:
             raise LinkError(f"{len(datas) - 1} slice packets, {slices} expected")
-        return self.decode_body(header, {index: datas[1 + index] for index in range(slices)}, partial, left_open)
+        return self.decode_body(header, {index: datas[1 + index] for index in range(slices)}, partial)
 
-    def decode_body(self, header, slice_datas, partial=False, left_open=None, conceal_unknown=False):
+    def decode_body(self, header, slice_datas, partial=False, conceal_unknown=False):
         """Decode the slices of a frame whose header is parsed; slice_datas maps index to (TUSER, bytes).
 
         A slice missing from slice_datas is lost and concealed whole with the
         co-located MBs of the reference. With conceal_unknown, a slice whose
-        table set the decoder does not hold is treated as lost too.
+        table set the decoder does not hold is treated as lost too. Intra MBs
+        take left availability from the header's left map.
         """
         slices = -(-header.rows // header.rows_per_slice)
-        if left_open is None:
-            left_open = [column > 0 for column in range(header.columns)]
-        if len(left_open) < header.columns:
-            raise LinkError(f"left availability of {len(left_open)} columns for {header.columns}")
-        self.left_open = list(left_open)
 
         planes = {
             "Y": np.zeros((16 * header.rows, 16 * header.columns), dtype=np.int64),
@@ -363,7 +369,7 @@ class LinkDecoder:
                     count += 1
                     if mb.mb_type == 1:
                         mb.mv = (vector[0] + mb.mvd[0], vector[1] + mb.mvd[1])
-                    self.rebuild(mb, planes, header, mb_x, mb_y, mb_y > first_row, self.left_open[mb_x])
+                    self.rebuild(mb, planes, header, mb_x, mb_y, mb_y > first_row, header.left_open[mb_x])
                     vector = mb.mv if mb.mb_type == 1 else (0, 0)
             self.slice_bits.append(reader.position)
             self.slices.append(DecodedSlice(index, set_id, count, end, reader.position))

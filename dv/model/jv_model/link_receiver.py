@@ -40,15 +40,14 @@ class Reception:
 class LinkReceiver:
     """A receiver of link frames that keeps its own reference and conceals what it lost.
 
-    receive(frame_num, packets, left_open) takes the packets of one frame
+    receive(frame_num, packets) takes the packets of one frame
     that arrived, in any subset: the frame-header packet may be missing and
     so may any slice packet. A lost slice is concealed by copying the
     co-located MBs of the receiver's own reference. A slice whose table set
     the receiver does not hold (a set that only a lost header carried) is
     treated as lost, and so is every slice of a frame whose header was lost;
-    the reference then stays as it was. left_open is the per-column left
-    availability of the refresh band, which the stream does not carry
-    (FrameResult.left_open of the encoder model).
+    the reference then stays as it was. Left availability of intra MBs
+    comes from the left map of the frame's own header alone.
     """
 
     def __init__(self):
@@ -59,7 +58,7 @@ class LinkReceiver:
     def reference(self):
         return self.decoder.reference
 
-    def receive(self, frame_num, packets, left_open=None):
+    def receive(self, frame_num, packets):
         datas = unpack_packets_any(packets)
         reception = Reception(frame_num & 0xFFFF)
         header_data = next((data for kind, _, data in datas if kind == "header"), None)
@@ -80,7 +79,7 @@ class LinkReceiver:
             if index in slice_datas:
                 raise LinkError(f"slice {index} of frame {frame_num} given twice")
             slice_datas[index] = (user, data)
-        self.decoder.decode_body(header, slice_datas, partial=True, left_open=left_open, conceal_unknown=True)
+        self.decoder.decode_body(header, slice_datas, partial=True, conceal_unknown=True)
         for decoded in self.decoder.slices:
             if decoded.end == "lost":
                 reception.lost.append(decoded.index)

@@ -47,7 +47,7 @@ def test_crc_matches_zlib(rng):
 def test_header_layout(rng):
     (first, second), banks = two_frames(rng, rows_per_slice=2)
     header = first.link_packets[0]
-    assert len(header) == 141 + 412 + 4
+    assert len(header) == 141 + 412 + 1 + 4
     assert header[:3] == b"\x4a\x56\x00"
     assert int.from_bytes(header[3:5], "big") == first.frame_num == 0
     assert int.from_bytes(header[5:7], "big") == 64 and int.from_bytes(header[7:9], "big") == 40
@@ -60,11 +60,14 @@ def test_header_layout(rng):
     assert list(lengths[:12]) == [huffman.DEFAULT_SET[0].length[c] for c in range(12)]
     assert lengths[12] == 4 and lengths[13] == 2 and lengths[12 + 161] == 16
     assert list(lengths[-64:]) == [7] * 64
+    # four columns of an intra frame, every one but column 0 with its left samples
+    assert header[553] == 0b0111_0000
     assert int.from_bytes(header[-4:], "big") == zlib.crc32(header[:-4])
     assert first.packets[0][0] == 2
 
     later = second.link_packets[0]
-    assert len(later) == 145 and later[140] == 0 and later[139] == 0
+    assert len(later) == 146 and later[140] == 0 and later[139] == 0
+    assert later[141] == 0b0111_0000 and second.left_open == [False, True, True, True]
     assert int.from_bytes(later[3:5], "big") == 1
     assert list(later[11:75]) == [banks[0][0][k] for k in dct.ZIGZAG]
 
@@ -121,6 +124,9 @@ def mutations(frames, padded):
     yield "quantization entry 1", with_header(recrc(header[:20] + b"\x01" + header[21:]))
     yield "length flag 2", with_header(recrc(header[:140] + b"\x02" + header[141:]))
     yield "unknown set", with_header(recrc(header[:139] + bytes([header[139] + 1]) + header[140:]))
+    yield "left map column 0", with_header(recrc(header[:-5] + bytes([header[-5] | 0x80]) + header[-4:]))
+    yield "left map past the frame", with_header(recrc(header[:-5] + bytes([header[-5] | 0x01]) + header[-4:]))
+    yield "left map byte added", with_header(recrc(header[:-4] + b"\0" + header[-4:]))
     yield "slice CRC", with_slice(0, slices[0][:-1] + bytes([slices[0][-1] ^ 0x80]))
     yield "slice data bit", with_slice(0, slices[0][:9] + bytes([slices[0][9] ^ 4]) + slices[0][10:])
     yield "slice sync", slice_field(0, 1, 0x57)
@@ -153,7 +159,7 @@ def test_decoder_refuses_malformed_packets(rng, adapt):
         with pytest.raises(LinkError):
             decode_sequence(broken)
         refused.append(label)
-    assert len(refused) == 25
+    assert len(refused) == 28
 
 
 def test_decoder_checks_tuser(rng):

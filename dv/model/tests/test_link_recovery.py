@@ -61,6 +61,29 @@ class Scene:
         return link.frame_records(source, reference, jitter)
 
 
+def receive(receiver, result, drops=()):
+    """Pass a frame's packets less drops to the receiver, and check the left map that it decoded."""
+    got = receiver.receive(result.frame_num, drop_packets(result.packets, drops))
+    if not got.header_lost:
+        assert receiver.decoder.header.left_open == result.left_open, \
+            f"frame {result.frame_num}: left map {receiver.decoder.header.left_open}, encoder {result.left_open}"
+    return got
+
+
+def with_map(packets, left_open):
+    """The packets with the left map of the frame header replaced, and its CRC formed again."""
+    user, header = packets[0]
+    size = len(link.left_map(left_open))
+    body = header[:-4 - size] + link.left_map(left_open)
+    return [(user, link.with_crc(body))] + list(packets[1:])
+
+
+def map_bytes(result):
+    header = result.link_packets[0]
+    size = -(-result.columns // 8)
+    return list(header[-4 - size:-4])
+
+
 def history_state(frames):
     """A Recovery after accepted link frames given as (rows, slice rows, vertical range, intra)."""
     state = Recovery()
@@ -361,7 +384,7 @@ def test_w0_turns_both_rules_off_and_back(rng):
     for number, width in enumerate([2, 2, 2, 0, 0, 2, 2]):
         result = state.encode_frame(link_desc(6, 2, refresh=width, weight=40), BANKS,
                                     scene.next_frame(state.reference))
-        got = receiver.receive(result.frame_num, result.packets, result.left_open)
+        got = receive(receiver, result)
         assert same_picture(got.reconstruction, result.reconstruction), f"frame {number}"
         lost_left.append([x for x in range(1, 6) if not result.left_open[x]])
         if width == 0:
@@ -404,6 +427,91 @@ def test_size_change_and_intra_frame_set_every_record(rng):
     assert result.band.first == 0 and result.band.band
 
 
+# left map
+
+def left_from_records(records, columns):
+    return [column > 0 and no_older(records[column - 1], records[column]) for column in range(columns)]
+
+
+def test_left_map_of_a_moving_band(rng):
+    scene = Scene(rng, 6, 2)
+    state = encoder.Encoder()
+    receiver = LinkReceiver()
+    firsts, maps = [], []
+    for _ in range(6):
+        result = state.encode_frame(link_desc(6, 2, refresh=2, weight=40), BANKS, scene.next_frame(state.reference))
+        firsts.append(result.band.first if result.band.band else None)
+        maps.append(map_bytes(result))
+        assert result.left_open == left_from_records(state.recovery.cur_records, 6)
+        got = receive(receiver, result)
+        assert same_picture(got.reconstruction, result.reconstruction)
+    # the intra frame, then bands at 0, 2, 4, 0, 2: the band's start is closed, and so is the start of an
+    # earlier band while its left neighbour has not been refreshed since
+    assert firsts == [None, 0, 2, 4, 0, 2]
+    assert maps == [[0b0111_1100], [0b0111_1100], [0b0101_1100], [0b0101_0100], [0b0111_0100], [0b0101_1100]]
+
+
+def test_left_map_of_ten_columns(rng):
+    scene = Scene(rng, 10, 1)
+    state = encoder.Encoder()
+    receiver = LinkReceiver()
+    widths = [3, 3, 3, 3, 3, 3, 0, 3]
+    firsts, maps, intra = [], [], []
+    for width in widths:
+        result = state.encode_frame(link_desc(10, 1, refresh=width, weight=40), BANKS,
+                                    scene.next_frame(state.reference))
+        firsts.append(result.band.first if result.band.band else None)
+        maps.append(map_bytes(result))
+        intra.append(result.intra_frame)
+        assert len(result.link_packets[0]) == 141 + 412 * result.lengths_carried + 2 + 4
+        got = receive(receiver, result)
+        assert same_picture(got.reconstruction, result.reconstruction)
+    assert intra == [True] + [False] * 7
+    # the last band holds column 9 alone, and the two bits past column 9 stay clear
+    assert firsts == [None, 0, 3, 6, 9, 0, None, 0]
+    assert maps == [[0x7F, 0xC0], [0x7F, 0xC0], [0x6F, 0xC0], [0x6D, 0xC0], [0x6D, 0x80], [0x7D, 0x80],
+                    [0x7F, 0xC0], [0x7F, 0xC0]]
+
+
+def test_intra_and_w0_maps_open_every_column_but_0(rng):
+    for columns in (1, 7, 8, 9, 16, 17):
+        scene = Scene(rng, columns, 1)
+        state = encoder.Encoder()
+        for width in (0, 2, 2, 0):
+            result = state.encode_frame(link_desc(columns, 1, refresh=width), BANKS,
+                                        scene.next_frame(state.reference))
+            if result.intra_frame or width == 0:
+                expected = [0] * -(-columns // 8)
+                for column in range(1, columns):
+                    expected[column // 8] |= 0x80 >> (column % 8)
+                assert map_bytes(result) == expected, f"{columns} columns, W {width}"
+        assert state.recovery.band is not None and not result.intra_frame
+
+
+def test_receiver_takes_the_map_after_a_lost_header(rng):
+    # frame 3's header is lost and nothing is reported; the receiver has no records of it, yet frame 4's own
+    # map lets it decode frame 4's band exactly, and the band cleans the rest within ceil(C / W) + 1 frames
+    columns, width = 6, 2
+    scene = Scene(rng, columns, 2, noise=2)
+    state = encoder.Encoder()
+    receiver = LinkReceiver()
+    matches = []
+    for number in range(10):
+        result = state.encode_frame(link_desc(columns, 2, refresh=width, weight=1000), BANKS,
+                                    scene.next_frame(state.reference))
+        got = receive(receiver, result, {"header"} if number == 3 else ())
+        matches.append(same_picture(got.reconstruction, result.reconstruction))
+        if number == 4:
+            assert result.band.first == 0 and result.left_open == [False, True, True, True, False, True]
+            assert receiver.decoder.header.left_open == result.left_open
+            for name, size in (("Y", 16), ("Cb", 8), ("Cr", 8)):
+                band = slice(0, size * width)
+                assert np.array_equal(got.reconstruction[name][:, band], result.reconstruction[name][:, band])
+    assert matches[:3] == [True] * 3 and not matches[3]
+    target = math.ceil(columns / width) + 1
+    assert all(matches[3 + target:]), matches
+
+
 # lost-header rule
 
 def test_lost_header_rule_and_resend(rng):
@@ -414,11 +522,11 @@ def test_lost_header_rule_and_resend(rng):
     results = []
     for _ in range(3):
         results.append(state.encode_frame(frame, BANKS, scene.next_frame(state.reference)))
-        receiver.receive(results[-1].frame_num, results[-1].packets, results[-1].left_open)
+        receive(receiver, results[-1])
     # frame 3 installs a new set, and its header is lost
     lost = state.encode_frame(frame, BANKS, scene.next_frame(state.reference))
     assert lost.lengths_carried and lost.set_id != results[-1].set_id
-    got = receiver.receive(lost.frame_num, drop_packets(lost.packets, {"header"}), lost.left_open)
+    got = receive(receiver, lost, {"header"})
     assert got.header_lost and got.reports() == [LossReport(lost.frame_num, 0, True)]
 
     # frame 4 keeps coding with that set, until the report is taken before MB 5 (slice 1 starts at MB 3)
@@ -427,7 +535,7 @@ def test_lost_header_rule_and_resend(rng):
     assert after.set_id == lost.set_id and not after.lengths_carried
     assert [outcome.set_id for outcome in after.slices] == [lost.set_id, lost.set_id, 0, 0]
     assert after.loss_outcomes[0][1].kind == "header" and after.loss_outcomes[0][1].map_cleared
-    received = receiver.receive(after.frame_num, after.packets, after.left_open)
+    received = receive(receiver, after)
     assert received.unknown == [0, 1]
     assert state.status() & regs.STATUS_LOST_HDR
 
@@ -445,11 +553,11 @@ def test_lost_header_rule_and_resend(rng):
     assert resend.lengths_carried and resend.set_id == lost.set_id and resend.intra_frame
     assert resend.link_packets[0][140] == 1
     assert all(outcome.set_id == lost.set_id for outcome in resend.slices)
-    got = receiver.receive(resend.frame_num, resend.packets, resend.left_open)
+    got = receive(receiver, resend)
     assert same_picture(got.reconstruction, resend.reconstruction)
     following = state.encode_frame(dict(frame, adapt=False), BANKS, scene.next_frame(state.reference))
     assert not following.lengths_carried
-    got = receiver.receive(following.frame_num, following.packets, following.left_open)
+    got = receive(receiver, following)
     assert same_picture(got.reconstruction, following.reconstruction)
 
 
@@ -484,7 +592,7 @@ def test_receiver_matches_with_every_packet(rng):
     for width in (0, 1, 1, 3, 3, 3):
         result = state.encode_frame(link_desc(4, 3, rows_per_slice=2, refresh=width), BANKS,
                                     scene.next_frame(state.reference))
-        got = receiver.receive(result.frame_num, result.packets, result.left_open)
+        got = receive(receiver, result)
         assert not got.lost and same_picture(got.reconstruction, result.reconstruction)
 
 
@@ -504,7 +612,7 @@ def test_reported_slice_loss_recovers(rng, point):
                                     reports=[(where, report) for report in pending])
         pending = []
         drops = {2} if number == 2 else set()
-        got = receiver.receive(result.frame_num, drop_packets(result.packets, drops), result.left_open)
+        got = receive(receiver, result, drops)
         if point == "end" and drops:
             for report in got.reports():
                 state.loss_report(report)
@@ -528,7 +636,7 @@ def test_reported_header_loss_recovers(rng):
         result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference),
                                     reports=[(4, report) for report in pending])
         drops = {"header"} if number == 1 else set()
-        got = receiver.receive(result.frame_num, drop_packets(result.packets, drops), result.left_open)
+        got = receive(receiver, result, drops)
         pending = got.reports()
         matches.append(same_picture(got.reconstruction, result.reconstruction))
     assert matches[:2] == [True, False] and matches[3:] == [True, True], matches
@@ -562,7 +670,7 @@ def drop_and_refresh(rng, columns, rows, width, drop_frames=4, after_frames=None
         drops = set()
         if 1 <= number <= drop_frames:
             drops = {int(index) for index in rng.choice(rows, size=int(rng.integers(1, rows)), replace=False)}
-        got = receiver.receive(result.frame_num, drop_packets(result.packets, drops), result.left_open)
+        got = receive(receiver, result, drops)
         matches.append(same_picture(got.reconstruction, result.reconstruction))
     # after[i] is frame drop_frames + 1 + i, the frames after the last drop
     after = matches[drop_frames + 1:]
@@ -601,15 +709,14 @@ def test_set_of_a_lost_header_used_by_an_intra_frame(rng):
     frame = link_desc(3, 2, rows_per_slice=1)
     for number in range(3):
         result = state.encode_frame(dict(frame, adapt=True), BANKS, scene.next_frame(state.reference))
-        got = receiver.receive(result.frame_num, drop_packets(result.packets, {"header"} if number == 2 else ()),
-                               result.left_open)
+        got = receive(receiver, result, {"header"} if number == 2 else ())
     # a size change makes frame 3 intra
     scene = Scene(rng, 4, 2)
     frame = link_desc(4, 2, rows_per_slice=1)
     result = state.encode_frame(frame, BANKS, scene.next_frame(None), reports=[(4, got.reports()[0])])
     assert result.intra_frame and result.loss_outcomes[0][1].kind == "header_before_intra"
     assert [outcome.set_id for outcome in result.slices] == [2, 0] and not result.lengths_carried
-    got = receiver.receive(result.frame_num, result.packets, result.left_open)
+    got = receive(receiver, result)
     assert got.unknown == [0] and not got.lost
     # reporting the slice it could not decode brings the receiver back one frame later
     pending = got.reports(unknown=True)
@@ -619,7 +726,7 @@ def test_set_of_a_lost_header_used_by_an_intra_frame(rng):
         result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference),
                                     reports=[(2, report) for report in pending])
         pending = []
-        got = receiver.receive(result.frame_num, result.packets, result.left_open)
+        got = receive(receiver, result)
         matches.append(same_picture(got.reconstruction, result.reconstruction))
     assert matches[1:] == [True, True]
 
@@ -646,12 +753,13 @@ def test_left_rule_in_intra_mbs(rng):
                 closed_intra += 1
                 # Y0 and Y2 take no mode that needs the left samples
                 assert decision.modes[0] in (0, 2) and decision.modes[2] in (0, 2)
-        got = receiver.receive(result.frame_num, result.packets, result.left_open)
+        got = receive(receiver, result)
         assert same_picture(got.reconstruction, result.reconstruction)
-        open_view = assuming_open.receive(result.frame_num, result.packets)
+        every_column = [column > 0 for column in range(6)]
+        open_view = assuming_open.receive(result.frame_num, with_map(result.packets, every_column))
         differs = differs or not same_picture(open_view.reconstruction, result.reconstruction)
     assert closed_intra
-    # a receiver that does not know the band decodes those MBs differently
+    # a header whose map opens every column makes the receiver decode those MBs differently
     assert differs
 
 
@@ -666,8 +774,7 @@ def run_with_receiver(scene, state, receiver, frames, drops, report_at, widths=N
     for number, frame in enumerate(frames):
         reports = [(report_at, report) for report in waiting.pop(number, [])]
         result = state.encode_frame(frame, BANKS, scene.next_frame(state.reference), reports=reports)
-        got = receiver.receive(result.frame_num, drop_packets(result.packets, drops.get(number, ())),
-                               result.left_open)
+        got = receive(receiver, result, drops.get(number, ()))
         if got.reports():
             waiting.setdefault(number + late, []).extend(got.reports())
         matches.append(same_picture(got.reconstruction, result.reconstruction))
@@ -751,7 +858,7 @@ def test_random_losses_reported_in_the_next_frame(rng, run):
         drops = set()
         if number and rng.random() < 0.4:
             drops = {"header"} if rng.random() < 0.3 else {int(rng.integers(0, slices))}
-        got = receiver.receive(result.frame_num, drop_packets(result.packets, drops), result.left_open)
+        got = receive(receiver, result, drops)
         waiting = got.reports()
         lost.append(bool(drops))
         same = same_picture(got.reconstruction, result.reconstruction)
