@@ -345,8 +345,11 @@ def with_crc(data):
     return bytes(data) + zlib.crc32(bytes(data)).to_bytes(4, "big")
 
 
-def link_header_bytes(frame, width, height, rows, qt_tables, set_id, lengths):
-    """The link frame-header packet, qt_tables in natural order, lengths None when not carried."""
+def link_header_bytes(frame, width, height, rows, qt_tables, set_id, lengths, left_open):
+    """The link frame-header packet, qt_tables in natural order, lengths None when not carried.
+
+    left_open holds one flag per MB column for the left map, set when the column has its left samples.
+    """
     out = bytearray(b"\x4A\x56\x00")
     for value in (frame, width, height, rows):
         out += value.to_bytes(2, "big")
@@ -356,6 +359,11 @@ def link_header_bytes(frame, width, height, rows, qt_tables, set_id, lengths):
     out.append(0 if lengths is None else 1)
     if lengths is not None:
         out.extend(lengths)
+    left_map = bytearray((len(left_open) + 7) // 8)
+    for column, available in enumerate(left_open):
+        if available:
+            left_map[column // 8] |= 0x80 >> (column % 8)
+    out.extend(left_map)
     return with_crc(out)
 
 

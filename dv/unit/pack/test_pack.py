@@ -153,7 +153,7 @@ class Frame:
     def expected_link(self):
         lengths = self.table_set.lengths() if self.carry else None
         header = ref.link_header_bytes(self.number, self.width, self.height, self.rows_per_slice, self.qt,
-                                       self.set_id, lengths)
+                                       self.set_id, lengths, self.left_open())
         packets = [(ref.tuser(ref.PKT_LINK_HEADER, self.number, 0), header)]
         if self.header_abort is not None:
             result = ref.FrameResult()
@@ -161,6 +161,10 @@ class Frame:
             return packets, result
         result = ref.pack_link_frame(self.symbols, self.table_set, self.default_set, self.number, self.set_id)
         return packets + result.packets, result
+
+    def left_open(self):
+        # the bench drives no refresh band, so every column but column 0 has its left samples
+        return [column > 0 for column in range(ref.mcu_columns(self.chroma, self.width))]
 
     def header_lookups(self):
         return len(ref.LENGTH_ORDER) if self.link and self.carry else 0
@@ -969,7 +973,8 @@ async def test_link_headers(dut):
             carried.append(frame.carry)
             header = bench.packets[0][1]
             assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
-            assert len(header) == (557 if frame.carry else 145), f"frame {number}: {len(header)} header bytes"
+            size = 141 + (412 if frame.carry else 0) + (ref.mcu_columns(ref.CF_420, frame.width) + 7) // 8 + 4
+            assert len(header) == size, f"frame {number}: {len(header)} header bytes, {size} expected"
     assert carried == [True, False, True, False, True, False, True, True, False], carried
 
 
