@@ -142,8 +142,8 @@ class FrameResult:
     report taken with the frame, band (recovery.Band) of an accepted link
     frame, left_open, per MB column whether the left rule lets intra MBs use
     the samples of the MB to the left (the left map of its header), and
-    lost_header_in, whether the lost-header
-    rule was in force at the verdict.
+    lost_header_in, whether the lost-header rule was in force at the
+    verdict.
     """
 
     frame_num: int
