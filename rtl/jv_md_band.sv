@@ -20,6 +20,7 @@ module jv_md_band
     output logic                        chk_inter_ok_o,
     input  logic        [    MCU_W-1:0] left_x_i,
     output logic                        left_ok_o,
+    output logic        [     COLS-1:0] left_map_o,
     output jv_band_t                    band_o
 );
 
@@ -245,23 +246,29 @@ module jv_md_band
   // left availability
   // kept as one bit per column, because left_x_i leaves no time for a record read. a column
   // entering the band passes only when its left neighbour enters too, and one staying out
-  // passes when its left neighbour enters, because no record falls 2^9 frames behind another
+  // passes when its left neighbour enters, because no record falls 2^9 frames behind another.
+  // column 0 and the columns past the frame are kept clear, because the bits leave as the left
+  // map of the frame header. a size change is an intra frame, which sets every column again
   logic [COLS-1:0] left_q;
+  logic [COLS-1:0] in_frame;
   logic [COL_SPAN-1:0] left_span;
   logic left_ok_q;
 
+  assign in_frame = below(cols_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      left_q <= '1;
+      left_q <= ~COLS'(1);
     end else if (begin_i) begin
-      left_q[0] <= 1'b1;
+      left_q[0] <= 1'b0;
       for (int x = 1; x < COLS; x++) begin
-        left_q[x] <= hit[x-1] || (!hit[x] && left_q[x]);
+        left_q[x] <= in_frame[x] && (hit[x-1] || (!hit[x] && left_q[x]));
       end
     end
   end
 
-  assign left_span = COL_SPAN'(left_q);
+  assign left_span  = COL_SPAN'(left_q);
+  assign left_map_o = left_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,6 +326,7 @@ module jv_md_band
   `JV_ASSERT_NEVER(band_skip_a, chk_valid_o && answer_in_band_q && chk_skip_ok_o)
   `JV_ASSERT_NEVER(record_lag_a, lagging)
   `JV_ASSERT_NEVER(left_bits_a, left_wrong)
+  `JV_ASSERT_NEVER(left_outside_a, left_q[0] || (begun_q && (left_q & ~below(cols_q)) != '0))
   `JV_ASSERT(ref_copy_a, begin_i |=> ref_q == $past(cur))
   `JV_ASSERT(cur_update_a, begin_i |=> cur == $past(cur_next))
 `endif
@@ -328,7 +336,7 @@ module jv_md_band
   `JV_ASSERT(begin_cols_a, begin_i |-> cols_i != '0 && cols_i <= MCU_W'(COLS))
   `JV_ASSERT(chk_x_a, chk_valid_i |-> chk_x_i < cols_i)
   `JV_ASSERT(seq_step_a, begin_i |=> band_o.seq == $past(band_o.seq) + 1'b1)
-  `JV_ASSERT(record_hold_a, !begin_i |=> $stable(ref_q) && $stable(fresh_q))
+  `JV_ASSERT(record_hold_a, !begin_i |=> $stable(ref_q) && $stable(fresh_q) && $stable(left_q))
   `JV_ASSERT(latency_a, chk_valid_i |-> ##CHECK_LATENCY chk_valid_o)
   `JV_ASSERT(latency_idle_a, !chk_valid_i |-> ##CHECK_LATENCY !chk_valid_o)
   `JV_ASSERT_NEVER(result_idle_a, !chk_valid_o && (chk_skip_ok_o || chk_inter_ok_o))

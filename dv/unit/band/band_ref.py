@@ -84,6 +84,18 @@ class BandModel:
             return True
         return no_older(self.cur[x - 1], self.cur[x])
 
+    def left_map(self):
+        """The left map of the frame header as an integer, bit x for MB column x.
+
+        A bit is set when column x has its left samples, so column 0 and the
+        columns past the frame are clear.
+        """
+        value = 0
+        for x in range(1, self.mb_cols):
+            if self.left_ok(x):
+                value |= 1 << x
+        return value
+
     def band_fields(self):
         """REFRESH_POS of the last accepted link frame and its sequence number."""
         return int(self.has_band), self.first, self.seq

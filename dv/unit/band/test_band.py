@@ -25,6 +25,7 @@ class Bench:
         self.model = BandModel(self.columns)
         self.checks = deque()
         self.left_expected = None
+        self.map_expected = None
         self.stats = Counter()
         self.frames = 0
         self.begun = False
@@ -100,8 +101,9 @@ class Bench:
             left_expected = model.left_ok(left_x)
         dut.left_x_i.value = left_x
 
-        # band_o changes at the edge that ends the cycle of begin_i
+        # band_o and left_map_o change at the edge that ends the cycle of begin_i
         band_expected = model.band_fields() if self.begun else None
+        map_expected = self.map_expected if self.begun else None
 
         if begin is not None:
             intra, width, frame_cols = begin
@@ -110,6 +112,7 @@ class Bench:
             dut.width_i.value = width
             dut.cols_i.value = frame_cols
             model.accept(intra, width, frame_cols)
+            self.map_expected = model.left_map()
             self.begun = True
             self.frames += 1
         else:
@@ -139,6 +142,7 @@ class Bench:
 
         await ReadOnly()
         self.compare_outputs(band_expected)
+        self.compare_map(map_expected)
         await RisingEdge(dut.clk_i)
         self.left_expected = left_expected
 
@@ -201,6 +205,20 @@ class Bench:
                 f"frame {self.frames}: band_o (band, first, seq) = {(band_got, first_got, seq_got)},"
                 f" expected {(band, first, seq)}"
             )
+
+    def compare_map(self, expected):
+        """left_map_o holds the map of the last accepted frame in every cycle until the next begin_i."""
+        if expected is None:
+            return
+        value = int(self.dut.left_map_o.value)
+        if value != expected:
+            wrong = [x for x in range(self.columns) if (value ^ expected) >> x & 1]
+            raise AssertionError(
+                f"frame {self.frames}: left_map_o differs at columns {wrong[:12]}, expected"
+                f" {[(x, expected >> x & 1) for x in wrong[:12]]} (C {self.model.mb_cols}, W {self.model.width})")
+        self.stats["map_checked"] += 1
+        closed = sum(1 for x in range(1, self.model.mb_cols) if not expected >> x & 1)
+        self.stats["map_closed"] += int(closed > 0)
 
     async def drain(self):
         for _ in range(CHECK_LATENCY + 1):
@@ -265,7 +283,7 @@ async def band_random_frames(dut):
               ("span_1", 100)]
     # one column has neither a second luma column nor a left neighbour
     if bench.columns > 1:
-        wanted += [("inter_fail_one_of_two", 20), ("left_fail", 100), ("span_2", 100)]
+        wanted += [("inter_fail_one_of_two", 20), ("left_fail", 100), ("span_2", 100), ("map_closed", 100)]
     for name, least in wanted:
         require(bench, name, least)
 
