@@ -21,6 +21,9 @@ module jv_pack
     input logic                set_changed_i,
     input logic                resend_i,
 
+    // left map of the link frame, from the cycle after its verdict
+    input logic [MAX_MB_COLS-1:0] left_map_i,
+
     // symbols, with the MB row and the table set of their slice
     input  logic                sym_valid_i,
     output logic                sym_ready_o,
@@ -201,10 +204,12 @@ module jv_pack
       .width_i      (desc_i.width),
       .height_i     (desc_i.height),
       .rows_i       (desc_i.rows_per_slice),
+      .cols_i       (desc_i.mcu_cols),
       .frame_num_i  (desc_i.frame_num),
       .set_id_i     (set_id_i),
       .carry_i      (carry),
       .resend_i     (resend_i),
+      .left_map_i   (left_map_i),
       .busy_o       (link_busy),
       .done_o       (link_issued),
       .qt_rd_en_o   (link_qt_en),

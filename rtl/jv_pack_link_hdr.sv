@@ -12,10 +12,12 @@ module jv_pack_link_hdr
     input  logic [      DIM_W-1:0] width_i,
     input  logic [      DIM_W-1:0] height_i,
     input  logic [      MCU_W-1:0] rows_i,
+    input  logic [      MCU_W-1:0] cols_i,
     input  logic [FRAME_NUM_W-1:0] frame_num_i,
     input  logic [   SET_ID_W-1:0] set_id_i,
     input  logic                   carry_i,
     input  logic                   resend_i,
+    input  logic [MAX_MB_COLS-1:0] left_map_i,
     output logic                   busy_o,
     output logic                   done_o,
 
@@ -43,7 +45,8 @@ module jv_pack_link_hdr
     LH_LEAD,
     LH_QT,
     LH_SET,
-    LH_LENGTH
+    LH_LENGTH,
+    LH_MAP
   } state_e;
 
   localparam logic [7:0] LEAD_LAST = 8'd10;
@@ -54,12 +57,15 @@ module jv_pack_link_hdr
   localparam logic [SYM_W-1:0] SIDE_LAST = SYM_W'(SIDE_SYMS - 1);
   localparam logic [3:0] AC_SIZE_LAST = 4'd10;
   localparam logic [3:0] RUN_ZRL = 4'd15;
+  localparam int unsigned MAP_BYTES = MAX_MB_COLS / 8;
+  localparam int unsigned MAP_IDX_W = $clog2(MAP_BYTES);
 
   state_e state_q;
   logic [7:0] index_q;
   jv_table_e table_q;
   logic [SYM_W-1:0] symbol_q;
   logic carry_q;
+  logic [MAP_IDX_W-1:0] map_last_q;
   logic issue;
   logic last_byte;
   logic table_end;
@@ -90,6 +96,17 @@ module jv_pack_link_hdr
     return lead;
   endfunction
 
+  // left map, column 8j in bit 7 of byte j
+  logic [MAP_BYTES-1:0][7:0] map_bytes;
+
+  always_comb begin
+    for (int j = 0; j < MAP_BYTES; j++) begin
+      for (int b = 0; b < 8; b++) begin
+        map_bytes[j][7-b] = left_map_i[8*j+b];
+      end
+    end
+  end
+
   // code lengths in ascending symbol value, where ZRL sits between run 14 and run 15
   always_comb begin
     table_end   = 1'b0;
@@ -116,13 +133,11 @@ module jv_pack_link_hdr
         const_byte = lead_byte(index_q, frame_num_i, 16'(width_i), 16'(height_i), 16'(rows_i));
       end
       LH_QT:   source = HDR_QT;
-      LH_SET: begin
-        const_byte = index_q[0] ? {7'b0, carry_q} : set_id_i;
-        last_byte  = index_q[0] && !carry_q;
-      end
-      LH_LENGTH: begin
-        source = HDR_TABLE;
-        last_byte = table_q == TBL_SIDE && table_end;
+      LH_SET:    const_byte = index_q[0] ? {7'b0, carry_q} : set_id_i;
+      LH_LENGTH: source = HDR_TABLE;
+      LH_MAP: begin
+        const_byte = map_bytes[index_q[MAP_IDX_W-1:0]];
+        last_byte  = index_q[MAP_IDX_W-1:0] == map_last_q;
       end
       default: ;
     endcase
@@ -138,17 +153,19 @@ module jv_pack_link_hdr
   // byte sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= LH_IDLE;
-      index_q  <= '0;
-      table_q  <= TBL_DC_LUMA;
+      state_q <= LH_IDLE;
+      index_q <= '0;
+      table_q <= TBL_DC_LUMA;
       symbol_q <= '0;
-      carry_q  <= 1'b0;
+      carry_q <= 1'b0;
+      map_last_q <= '0;
     end else if (start_i) begin
-      state_q  <= LH_LEAD;
-      index_q  <= '0;
-      table_q  <= TBL_DC_LUMA;
+      state_q <= LH_LEAD;
+      index_q <= '0;
+      table_q <= TBL_DC_LUMA;
       symbol_q <= '0;
-      carry_q  <= carry_i || resend_i;
+      carry_q <= carry_i || resend_i;
+      map_last_q <= MAP_IDX_W'((cols_i - 1'b1) >> 3);
     end else begin
       // the resend request may rise after the start, so it is taken up to the set bytes
       if (resend_i && (state_q == LH_LEAD || state_q == LH_QT)) begin
@@ -171,7 +188,8 @@ module jv_pack_link_hdr
           end
           LH_SET: begin
             if (index_q == SET_LAST) begin
-              state_q <= carry_q ? LH_LENGTH : LH_IDLE;
+              state_q <= carry_q ? LH_LENGTH : LH_MAP;
+              index_q <= '0;
             end
           end
           LH_LENGTH: begin
@@ -179,10 +197,16 @@ module jv_pack_link_hdr
             if (table_end) begin
               symbol_q <= '0;
               if (table_q == TBL_SIDE) begin
-                state_q <= LH_IDLE;
+                state_q <= LH_MAP;
+                index_q <= '0;
               end else begin
                 table_q <= jv_table_e'(table_q + 1'b1);
               end
+            end
+          end
+          LH_MAP: begin
+            if (last_byte) begin
+              state_q <= LH_IDLE;
             end
           end
           default: state_q <= LH_IDLE;
@@ -227,6 +251,9 @@ module jv_pack_link_hdr
 
   // checks
   `JV_ASSERT(start_idle_a, !start_i || state_q == LH_IDLE)
+  `JV_ASSERT(map_stable_a, state_q == LH_MAP |-> $stable(left_map_i))
+  `JV_ASSERT_NEVER(map_column0_a, state_q == LH_MAP && left_map_i[0])
+  `JV_ASSERT(map_cols_a, !start_i || (cols_i != '0 && cols_i <= MCU_W'(MAX_MB_COLS)))
   `JV_ASSERT(perr_valid_a, !perr_q || grp_valid_o)
   `JV_ASSERT(length_range_a, !(length_taken && !lk_perr_i) || lk_len_i <= CLEN_W'(CODE_W))
 

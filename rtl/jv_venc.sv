@@ -184,6 +184,7 @@ module jv_venc
   logic                                            lost_hdr;
   logic                                            resend;
   jv_band_t                                        band;
+  logic           [MAX_MB_COLS-1:0]                left_map;
   logic                                            ev_loss_err;
   logic                                            ev_loss_intra;
 
@@ -473,6 +474,7 @@ module jv_venc
       .lost_hdr_o        (lost_hdr),
       .resend_o          (resend),
       .band_o            (band),
+      .left_map_o        (left_map),
       .ev_loss_err_o     (ev_loss_err),
       .ev_loss_intra_o   (ev_loss_intra)
   );
@@ -670,6 +672,7 @@ module jv_venc
       .set_id_i           (set_id),
       .set_changed_i      (set_changed),
       .resend_i           (resend),
+      .left_map_i         (left_map),
       .bs_tvalid_o        (bs_tvalid_o),
       .bs_tready_i        (bs_tready_i),
       .bs_tdata_o         (bs_tdata_o),

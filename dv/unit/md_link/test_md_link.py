@@ -557,6 +557,9 @@ class LinkRun:
         if not accepted:
             return result
         label = f"frame {number}"
+        left_map = sum(1 << column for column, available in enumerate(result.left_open) if available)
+        assert int(dut.left_map_o.value) == left_map, (
+            f"{label}: left_map_o {int(dut.left_map_o.value):#x}, model {left_map:#x}")
         types = check_frame(bench, result, first_commit, first_recon, label, abort_after, default_from)
         decided = [decision for decision in result.decisions[:abort_after] if not decision.dropped]
         expected_checks = [(int(decision.skip_ok), int(decision.inter_ok)) for decision in decided]

@@ -33,6 +33,9 @@ DESC_BITS = sum(width for _, width in DESC_FIELDS)
 # cycles from the last header byte or symbol to the output, with margin
 DRAIN = 64
 
+# MB columns of the widest frame, one left map bit each
+MAX_MB_COLS = 256
+
 MODE_JPEG = 0
 MODE_LINK = 1
 
@@ -115,8 +118,10 @@ class Frame:
 
     def __init__(self, number, chroma, width, height, table_set, qt, symbols, reject=False,
                  abort_lookup=None, abort_tail=0, abort_delay=0, link=False, rows_per_slice=1,
-                 set_id=0, set_changed=False, header_abort=None, default_set=None, resend=None):
+                 set_id=0, set_changed=False, header_abort=None, default_set=None, resend=None, left_open=None):
         self.link = link
+        # per MB column, whether the left map marks it as having its left samples
+        self.left_flags = left_open
         self.default_set = default_set
         self.rows_per_slice = rows_per_slice
         self.set_id = set_id
@@ -165,8 +170,13 @@ class Frame:
         return packets + result.packets, result
 
     def left_open(self):
-        # the bench drives no refresh band, so every column but column 0 has its left samples
-        return [column > 0 for column in range(ref.mcu_columns(self.chroma, self.width))]
+        if self.left_flags is None:
+            return [column > 0 for column in range(ref.mcu_columns(self.chroma, self.width))]
+        return self.left_flags
+
+    def left_map_value(self):
+        """left_map_i as jv_md drives it, bit x for MB column x."""
+        return sum(1 << column for column, available in enumerate(self.left_open()) if available)
 
     def header_lookups(self):
         return len(ref.LENGTH_ORDER) if self.link and self.carry else 0
@@ -188,6 +198,7 @@ class PackBench:
         self.verdict_now = None
         self.changed_now = False
         self.resend_now = False
+        self.map_now = 0
         self.set_id = 0
         self.carried = False
         self.reset_pipes()
@@ -241,6 +252,11 @@ class PackBench:
         dut.set_id_i.value = rng.getrandbits(8)
         dut.set_changed_i.value = 0
         dut.resend_i.value = 0
+        dut.left_map_i.value = rng.getrandbits(MAX_MB_COLS)
+
+    def stale_map(self):
+        """Any map other than the frame's, as left_map_i holds before the verdict."""
+        self.map_now = self.rng.getrandbits(MAX_MB_COLS)
 
     def set_frame(self, frame):
         self.frame = frame
@@ -303,6 +319,7 @@ class PackBench:
         dut.set_id_i.value = self.set_id
         dut.set_changed_i.value = int(self.changed_now)
         dut.resend_i.value = int(self.resend_now)
+        dut.left_map_i.value = self.map_now
         dut.frame_begin_i.value = int(self.begin_now)
         if self.verdict_now is None:
             dut.verdict_valid_i.value = 0
@@ -454,6 +471,7 @@ class PackBench:
         self.lookups = 0
         self.hold_until = None
         self.set_frame(frame)
+        self.stale_map()
         self.begin_now = True
         await self.step()
         self.begin_now = False
@@ -486,6 +504,9 @@ class PackBench:
         verdict_cycle = self.cycle
         await self.step()
         self.verdict_now = None
+        # jv_md_band takes the frame's map at the edge that ends the verdict cycle
+        if frame.link and not frame.reject:
+            self.map_now = frame.left_map_value()
         if frame.resend is not None:
             for _ in range(frame.resend - 1):
                 await self.step()
@@ -941,6 +962,26 @@ def link_symbols(rng, table_set, rows, columns, rows_per_slice, max_syms=12, raw
     return symbols
 
 
+def random_left_open(rng, columns, kind=None):
+    """A left map of the specification's form: column 0 never has its left samples."""
+    kind = kind or rng.choice(("open", "open", "random", "closed", "alternate", "band"))
+    if kind == "open":
+        flags = [True] * columns
+    elif kind == "random":
+        flags = [rng.random() < 0.5 for _ in range(columns)]
+    elif kind == "closed":
+        flags = [False] * columns
+    elif kind == "alternate":
+        flags = [column % 2 == 1 for column in range(columns)]
+    else:
+        # a band of closed columns, and an open column past its right edge
+        first = rng.randrange(columns)
+        width = rng.randint(1, 8)
+        flags = [not first <= column < first + width for column in range(columns)]
+    flags[0] = False
+    return flags
+
+
 def link_frame(rng, number, table_set, set_id, max_columns=5, max_rows=4, rows_per_slice=None, exact=False,
                **options):
     width = 16 * max_columns if exact else rng.randint(1, 16 * max_columns)
@@ -949,6 +990,8 @@ def link_frame(rng, number, table_set, set_id, max_columns=5, max_rows=4, rows_p
     rows = (height + 15) // 16
     if rows_per_slice is None:
         rows_per_slice = rng.randint(1, rows + 1)
+    if "left_open" not in options:
+        options["left_open"] = random_left_open(rng, columns)
     shape = {name: options.pop(name) for name in ("max_syms", "dflt", "drops", "perr") if name in options}
     symbols = link_symbols(rng, table_set, rows, columns, rows_per_slice, **shape)
     return Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols, link=True,
@@ -1033,8 +1076,64 @@ async def test_link_resend(dut):
             carried.append(frame.carry)
             header = bench.packets[0][1]
             assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
-            assert len(header) == (557 if frame.carry else 145), f"frame {number}: {len(header)} header bytes"
+            size = (557 if frame.carry else 145) + (ref.mcu_columns(ref.CF_420, frame.width) + 7) // 8
+            assert len(header) == size, f"frame {number}: {len(header)} header bytes, {size} expected"
     assert carried == [True, True, False, True, False, True, False, True, False, True, False, True, True], carried
+
+
+@cocotb.test()
+async def test_link_left_map(dut):
+    """Left maps of one to 256 MB columns, with and without code lengths and with a header parity error.
+
+    The map bytes follow the code lengths or byte 140, one bit per column, and the CRC covers them. A
+    parity error while the header reads the code lengths still sends the map before the CRC.
+    """
+    bench, rng = await begin(dut, 16)
+    start_watchdog(dut.clk_i, 2000000)
+    table_set = link_random_set(rng)
+    kinds = ("open", "random", "closed", "alternate", "band")
+    cases = [(1, "open"), (7, "random"), (8, "alternate"), (9, "band"), (16, "random"), (17, "closed"),
+             (MAX_MB_COLS - 1, "random"), (MAX_MB_COLS, "alternate"), (MAX_MB_COLS, "random"),
+             (rng.randint(2, MAX_MB_COLS), "band"), (rng.randint(2, MAX_MB_COLS), rng.choice(kinds)),
+             (rng.randint(2, MAX_MB_COLS), "random")]
+    seen = {"carried": 0, "bare": 0, "header_abort": 0, "past_byte": 0}
+    for case, (columns, kind) in enumerate(cases):
+        left_open = random_left_open(rng, columns, kind)
+        abort = case in (3, 8)
+        changed = case % 3 == 0 or abort
+        width = 16 * columns - rng.randrange(16)
+        frame = Frame(500 + case, ref.CF_420, width, rng.randint(1, 16), table_set, random_qt(rng),
+                      link_symbols(rng, table_set, 1, columns, 1, max_syms=2), link=True, set_id=5,
+                      set_changed=changed, default_set=link_default_set(), left_open=left_open)
+        if abort:
+            # the carry is decided when the frame starts, and a changed set is always carried
+            frame.header_abort = rng.randrange(len(ref.LENGTH_ORDER))
+            for sym in frame.symbols:
+                sym.perr = False
+        bench.gap = rng.choice((0.0, 0.3))
+        bench.ready_p = rng.choice((1.0, 0.5))
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        header = bench.packets[0][1]
+        lengths = 412 if frame.carry else 0
+        map_bytes = (columns + 7) // 8
+        size = 141 + lengths + map_bytes + 4
+        assert len(header) == size, f"frame {frame.number}: {len(header)} header bytes, {size} expected"
+        expected = bytearray(map_bytes)
+        for column in range(columns):
+            if left_open[column]:
+                expected[column // 8] |= 0x80 >> (column % 8)
+        got = header[141 + lengths:141 + lengths + map_bytes]
+        assert got == bytes(expected), f"frame {frame.number}: left map {got.hex()}, expected {expected.hex()}"
+        seen["carried" if frame.carry else "bare"] += 1
+        seen["header_abort"] += int(frame.header_abort is not None)
+        seen["past_byte"] += int(columns % 8 != 0)
+        dut._log.info("left map of %d columns (%s): %s", columns, kind, got.hex())
+        if abort:
+            follow = link_frame(rng, 600 + case, table_set, 5, 3, 2, max_syms=3)
+            events = await bench.run_frame(follow)
+            bench.check_frame(follow, events)
+    assert all(seen.values()), f"a map case never came up: {seen}"
 
 
 @cocotb.test()
@@ -1221,6 +1320,7 @@ async def test_link_reset_mid_frame(dut):
         bench.verdict_now = False
         await bench.step()
         bench.verdict_now = None
+        bench.map_now = frame.left_map_value()
         bench.queue = deque(frame.symbols)
         bench.ready_p = 0.3
         for _ in range(stop_after):
