@@ -39,7 +39,7 @@ Top-level wiring
 
 jv_venc instantiates jv_rst_sync, jv_regs, jv_mbuf, jv_md, jv_xfm, jv_sym, jv_huff and jv_pack, and connects them by name as below. The events of all units are gathered into one jv_event_t for jv_regs.
 
-The loss-report input is served by jv_md, whose loss_ready_o drives the top-level loss_ready_o. jv_venc ANDs both loss_valid_i towards jv_md and loss_ready_o with init_done_o, so no report is transferred before the reset sweep has ended, and jv_regs sees the same transfer as the port. jv_md's loss_busy_o goes to jv_mbuf, its resend_o to jv_pack, and its loss_pending_o, lost_hdr_o, band_o, ev_loss_err_o and ev_loss_intra_o to jv_regs.
+The loss-report input is served by jv_md, whose loss_ready_o drives the top-level loss_ready_o. jv_venc ANDs both loss_valid_i towards jv_md and loss_ready_o with init_done_o, so no report is transferred before the reset sweep has ended, and jv_regs sees the same transfer as the port. jv_md's loss_busy_o goes to jv_mbuf, its resend_o and left_map_o to jv_pack, and its loss_pending_o, lost_hdr_o, band_o, ev_loss_err_o and ev_loss_intra_o to jv_regs.
 
 .. list-table:: jv_regs
    :header-rows: 1
@@ -442,6 +442,10 @@ jv_huff contains jv_huff_hist and jv_huff_build. jv_huff_hist keeps the two hist
      - in
      - logic
      - from jv_md, the link frame header carries the code lengths even when the set has not changed. It is taken from the verdict cycle until the header issues byte 139, at least 139 cycles later, and is low during a JPEG frame header
+   * - left_map_i
+     - in
+     - [MAX_MB_COLS-1:0]
+     - from jv_md, the left map of the link frame, bit x for MB column x, stable from the cycle after the verdict while the header is sent
    * - sym_valid_i, sym_ready_o, sym_i, sym_row_i, sym_dflt_i
      - 
      - 
@@ -776,6 +780,10 @@ Every mark of a link frame reaches the map before the next frame starts. jv_recw
      - out
      - logic
      - the left rule for the left_x_i of the cycle before, low for column 0
+   * - left_map_o
+     - out
+     - [COLS-1:0]
+     - the left rule of every column (bit x for column x) as it stands after the last begin_i, stable from the cycle after begin_i until the next one, 0 for column 0 and for columns at or past cols_i
    * - band_o
      - out
      - jv_band_t
@@ -783,7 +791,7 @@ Every mark of a link frame reaches the map before the next frame starts. jv_recw
 
 jv_md_band holds the refresh records of the specification, section "Recovery", for COLS = MAX_MB_COLS = 256 columns. R_cur differs from R_ref only in the band of the last accepted link frame, where it holds that frame's sequence number, so the unit keeps R_ref as a register of 256 records of SEQ_W = 10 bits and R_cur as one band flag per column. At begin_i every column whose flag is set takes the current sequence number in R_ref, which is the copy of R_cur, and the flags take the new band. The first frame after reset starts its band at column 0, as a frame after an intra frame does.
 
-The column check is pipelined in two stages like the row check of jv_md_refmap, and a check made in the cycle of begin_i sees the new records. The first stage clamps x + (mv_x >> 4), and the column after it when the low four bits of mv_x are nonzero, to 0 and C - 1. The second stage reads the records and registers the results. The records are read as even and odd banks, because the two luma columns never lie in the same bank when they differ. The left rule is kept as one bit per column, updated at begin_i. A column that enters the band passes only when the column to its left enters it too. A column that stays out passes when the column to its left enters, and otherwise keeps its bit. This equals the compare of the records, because no record falls 2^9 frames behind another, and an assertion checks it against them. The bit is read in the cycle of left_x_i, so the rule must not be asked in the cycle of begin_i. Both checks and the left rule pass in a frame with W = 0.
+The column check is pipelined in two stages like the row check of jv_md_refmap, and a check made in the cycle of begin_i sees the new records. The first stage clamps x + (mv_x >> 4), and the column after it when the low four bits of mv_x are nonzero, to 0 and C - 1. The second stage reads the records and registers the results. The records are read as even and odd banks, because the two luma columns never lie in the same bank when they differ. The left rule is kept as one bit per column, updated at begin_i. A column that enters the band passes only when the column to its left enters it too. A column that stays out passes when the column to its left enters, and otherwise keeps its bit. This equals the compare of the records, because no record falls 2^9 frames behind another, and an assertion checks it against them. The bit is read in the cycle of left_x_i, so the rule must not be asked in the cycle of begin_i. Both checks and the left rule pass in a frame with W = 0. The bits of column 0 and of the columns at or past cols_i are cleared at begin_i, so left_map_o is the left map of the frame header as it stands. Every other column is set in an intra frame and in a frame with W = 0, because each of them puts every column in the band. A size change is always an intra frame, which sets every column inside the new size again.
 
 .. list-table:: jv_md, recovery additions
    :header-rows: 1
@@ -816,12 +824,16 @@ The column check is pipelined in two stages like the row check of jv_md_refmap, 
      - out
      - jv_band_t
      - band of the last accepted link frame, for REFRESH_POS
+   * - left_map_o
+     - out
+     - [MAX_MB_COLS-1:0]
+     - left_map_o of jv_md_band, the left map of the last accepted link frame, for jv_pack's header
    * - ev_loss_err_o, ev_loss_intra_o
      - out
      - logic
      - EVENT.LOSS_ERR and EVENT.LOSS_INTRA, one cycle, in the last cycle of a report's widening
 
-jv_md_slice holds jv_md_loss and jv_md_band beside jv_md_refmap. The loss unit's live clears and pending marks go to the map, its intra request to the frame state of jv_md_frame, and the lost-header rule into the set choice of each slice: a link slice whose first job is taken while lost_hdr_o is high uses the default set, as if huff_dflt_i were set. jv_md_frame gives the loss unit and the band, at the verdict of an accepted link frame, whether that frame is coded intra. intra_mb_left_o is high only when the MB is not in column 0 and jv_md_band's left_ok_o allows the left samples of its column. The band is asked for the column of the job that is taken, or else of the job held, so its answer one cycle later belongs to the MB that intra_mb_valid_o offers.
+jv_md_slice holds jv_md_loss and jv_md_band beside jv_md_refmap. The loss unit's live clears and pending marks go to the map, its intra request to the frame state of jv_md_frame, and the lost-header rule into the set choice of each slice: a link slice whose first job is taken while lost_hdr_o is high uses the default set, as if huff_dflt_i were set. jv_md_frame gives the loss unit and the band, at the verdict of an accepted link frame, whether that frame is coded intra. intra_mb_left_o is high only when the MB is not in column 0 and jv_md_band's left_ok_o allows the left samples of its column. The band is asked for the column of the job that is taken, or else of the job held, so its answer one cycle later belongs to the MB that intra_mb_valid_o offers. jv_md_band's left_map_o passes unchanged through jv_md_slice and jv_md_link to jv_md's left_map_o.
 
 .. list-table:: jv_md_loss
    :header-rows: 1
@@ -933,4 +945,4 @@ The lost-header rule is set at that edge and cleared at the verdict of the next 
 
 The current set changes only at a frame start, so after a parity error a look-up with lk_dflt_i low still reads the half that the open frame started with, and new_dflt_o moves only the slices that start afterwards to the default set.
 
-jv_md's coefficient slot writes and jv_sym's symbol stream carry the link MB through jv_mcu_info_t (mb_type, mvd_x, mvd_y, modes, mcu_y, dflt_set). jv_pack keeps whether a link frame header has carried the current set, cleared by set_changed_o, and reads code lengths for the header through its look-up port. A header that carries them because of resend_i counts as one that carried the set. A slice header waits for the slice's first symbol, whose sym_dflt_i names the slice's set. After a failing look-up of MB data, jv_pack drops that symbol's bits and those of every later symbol of the slice, still reports their MCUs and closes the slice at its SK_ROW_END with padding, length and CRC. A slice of dropped MBs alone therefore leaves with length 0.
+jv_md's coefficient slot writes and jv_sym's symbol stream carry the link MB through jv_mcu_info_t (mb_type, mvd_x, mvd_y, modes, mcu_y, dflt_set). jv_pack keeps whether a link frame header has carried the current set, cleared by set_changed_o, and reads code lengths for the header through its look-up port. A header that carries them because of resend_i counts as one that carried the set. After the code lengths, or after byte 140 when it carries none, the header sends the ceil(C / 8) bytes of the left map from left_map_i, with C the mcu_cols of the shadowed descriptor, one byte per cycle, and jv_pack_link closes the packet with the CRC over them too. A byte is selected from left_map_i in the cycle it is issued and registered with the other header bytes. A parity error while the header reads the code lengths still sends the map before the CRC, as the rest of the lengths are sent. A slice header waits for the slice's first symbol, whose sym_dflt_i names the slice's set. After a failing look-up of MB data, jv_pack drops that symbol's bits and those of every later symbol of the slice, still reports their MCUs and closes the slice at its SK_ROW_END with padding, length and CRC. A slice of dropped MBs alone therefore leaves with length 0.
