@@ -39,9 +39,12 @@ Suites
    * - recw
      - test_frames_with_backpressure, test_full_range_addresses, test_throughput, test_errors_and_stalls, test_lost_rows, test_reset_mid_traffic
      - burst addresses and data against the tile layout under AW, W and B backpressure, address range, write rate, error responses, the rows reported lost, reset with bursts outstanding
+   * - band, band_cols5
+     - band_random_frames, band_narrow_sweep, band_width_zero_seams, band_reset_in_traffic
+     - jv_md_band at 256 and 5 columns against a reference of the refresh records: the band position, the column rule of every check, the left rule of every request, and left_map_o in every cycle, over more than 4,096 frames with intra frames, size changes, W = 0 and resets in mid-traffic
    * - pack
-     - seven tests
-     - header bytes per chroma format, random streams with backpressure, rates, a stuffed 0xFF before a marker, parity aborts, libjpeg-turbo decode, reset mid-frame
+     - sixteen tests
+     - header bytes per chroma format, random streams with backpressure, rates, a stuffed 0xFF before a marker, parity aborts, libjpeg-turbo decode, reset mid-frame, link frame headers with and without code lengths and with left maps of 1 to 256 columns driven from the testbench's own maps, link slices, parity errors in slices and in the header's code lengths
    * - top_regs
      - RegisterAccess, LossReports, ReferencePortIdle, ResetFirstAccess, ResetMidTraffic, SliceLatency, Throughput
      - registers and interrupts, the first transfer at edge 259, resets in mid-traffic, the DR-1 latency, cycles per MCU and build cycles
@@ -61,8 +64,8 @@ Suites
      - one random test per formal harness
      - the harness assertions and assumptions under random legal inputs for several thousand cycles
    * - top_link
-     - LinkSequences, VectorsPastEdges, FallbackFromFirstMb, BudgetBelowLimit, QuantEntryOne, IntraRequests, LinkSliceLatency, CountedBits, CyclesPerMb, ExtremeResiduals, LastMbBudget, WriteErrors, LinkRecordErrors, ResetMidLinkFrame, FrameDoneTiming, HeaderOnlyRecords, VectorExtremes, SetsFromJpegFrames, RejectionsKeepState
-     - link sequences of three sizes with panning, still and fresh content and pauses on every port, every MB type and intra mode decided, vectors past every frame edge and beyond VRANGE, a budget at the frame-start limit that makes every MB a fallback and one below it that is rejected, an entry of 1 in either table of the frame's bank, intra frames after reset and after a size change but not after JPEG frames or a rejected frame, the DR-1 latency with all-nonzero MBs, SLICE_BITS across changing vector predictors, cycles per MB, residuals of plus and minus 255 at entries of 2, a budget that the last MB's cost decides, write error responses, record errors, a reset with writes outstanding, FRAME_DONE after the later of the last beat and the last write response, header-only records at slice and frame ends, in an ended slice and after the last position, vector differences of plus and minus 510 and vectors at and past VRANGE with equal-cost ties, reference addresses above 2^36, table sets installed by JPEG frames between link frames with the admission limit on the larger fallback bound, and invalid rows kept over eight rejected link frames and a JPEG frame
+     - LinkSequences, VectorsPastEdges, FallbackFromFirstMb, BudgetBelowLimit, QuantEntryOne, IntraRequests, LinkSliceLatency, CountedBits, CyclesPerMb, ExtremeResiduals, LastMbBudget, WriteErrors, LinkRecordErrors, ResetMidLinkFrame, FrameDoneTiming, HeaderOnlyRecords, VectorExtremes, SetsFromJpegFrames, RejectionsKeepState, RefreshBandMaps
+     - link sequences of three sizes with panning, still and fresh content and pauses on every port, every MB type and intra mode decided, vectors past every frame edge and beyond VRANGE, a budget at the frame-start limit that makes every MB a fallback and one below it that is rejected, an entry of 1 in either table of the frame's bank, intra frames after reset and after a size change but not after JPEG frames or a rejected frame, the DR-1 latency with all-nonzero MBs, SLICE_BITS across changing vector predictors, cycles per MB, residuals of plus and minus 255 at entries of 2, a budget that the last MB's cost decides, write error responses, record errors, a reset with writes outstanding, FRAME_DONE after the later of the last beat and the last write response, header-only records at slice and frame ends, in an ended slice and after the last position, vector differences of plus and minus 510 and vectors at and past VRANGE with equal-cost ties, reference addresses above 2^36, table sets installed by JPEG frames between link frames with the admission limit on the larger fallback bound, and invalid rows kept over eight rejected link frames and a JPEG frame, and refresh bands of 1, 2, 3 and 8 columns with W = 0 between them, whose header left maps and intra left samples must match the model
    * - top_link_err
      - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader, HeaderOnlyInEndedSlice, ResetMidLinkTraffic
      - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, a parity error while the frame header reads the code lengths, header-only records among the rest of an ended slice, at the first MB of the next slice and as the last record of the frame, and resets with AW, W or B pending while records are accepted and the output is held, with the first transfer on every port after each reset

@@ -926,3 +926,44 @@ class RejectionsKeepState(LinkErrorTest):
         outcome = await self.link_frame(spec, "WIDTH 40 after 48, both 3 MB columns")
         assert outcome.result.intra_frame, "the model codes a predicted frame after a change of WIDTH"
         await self.check_events()
+
+
+@pyuvm.test()
+class RefreshBandMaps(LinkTest):
+    """Refresh bands of one, two and more columns, with W = 0 between them, and the left map of every header.
+
+    Every frame is compared packet by packet with the model, so each header's left map and each intra MB's
+    left availability in the band must match the refresh records of the model.
+    """
+
+    watchdog_cycles = 2_000_000
+
+    # REFRESH.COLUMNS of each frame after the first, which is intra
+    WIDTHS = [2, 2, 2, 2, 0, 1, 1, 3, 8, 2, 2]
+
+    async def body(self):
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        banks = link_banks(75, 40)
+        await self.program_qt(banks)
+        self.backpressure("random", seed=21)
+        width, height = 112, 32
+        columns, mb_rows = -(-width // 16), -(-height // 16)
+        scene = LinkScene(width, height, self.np_rng, pan=(2, 1), fresh=1)
+        layout = layout_for(columns, mb_rows, self.rng)
+        closed = 0
+        for index, refresh in enumerate([2] + self.WIDTHS):
+            spec = LinkSpec(width, height, scene.frame(index), rows_per_slice=1, refresh=refresh, layout=layout)
+            self.build_records(spec)
+            label = f"frame {index} REFRESH.COLUMNS {refresh} {spec.label()}"
+            self.logger.info(label)
+            outcome = await self.link_frame(spec, label)
+            await self.check_events()
+            result = outcome.result
+            assert not result.rejected, f"{label}: rejected"
+            left_open = result.left_open
+            assert not left_open[0], f"{label}: the model opens column 0"
+            if result.intra_frame or refresh == 0:
+                assert all(left_open[1:]), f"{label}: a closed column in a frame without a band: {left_open}"
+            closed += int(not all(left_open[1:]))
+            self.logger.info(f"{label}: left map {[int(flag) for flag in left_open]}")
+        assert closed >= 4, f"only {closed} frames had a column without its left samples"
