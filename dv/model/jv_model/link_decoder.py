@@ -92,6 +92,7 @@ class FrameHeader:
     carried: bool
     columns: int = 0
     rows: int = 0
+    left_open: list = field(default_factory=list)
 
 
 @dataclass
@@ -100,7 +101,9 @@ class DecodedSlice:
 
     end is "whole" when every MB of the slice was decoded, "ended" when the
     data stopped cleanly after fewer MBs (an empty slice included), and
-    "truncated" when the data stopped inside an MB.
+    "truncated" when the data stopped inside an MB. A slice concealed whole
+    ends "lost" when its packet did not arrive and "unknown set" when it
+    named a table set that the decoder does not hold.
     """
 
     index: int
@@ -155,6 +158,20 @@ def unpack_packets(packets):
     return datas
 
 
+def left_map_bytes(columns):
+    return -(-columns // 8)
+
+
+def parse_left_map(data, columns):
+    """Per MB column, whether the left map gives it the samples of the MB to the left."""
+    bits = [bool(data[column // 8] & (0x80 >> (column % 8))) for column in range(8 * len(data))]
+    if bits[0]:
+        raise LinkError("left map marks column 0")
+    if any(bits[columns:]):
+        raise LinkError(f"left map marks a column past column {columns - 1}")
+    return bits[:columns]
+
+
 def check_crc(data, label):
     if len(data) < 4:
         raise LinkError(f"{label}: packet of {len(data)} bytes")
@@ -199,7 +216,8 @@ class LinkDecoder:
 
     # headers
 
-    def parse_header(self, data):
+    def parse_header(self, data, strict=True):
+        """The frame header; without strict, a set that is neither carried nor held is allowed."""
         check_crc(data, "frame header")
         if data[:3] != b"\x4a\x56\x00":
             raise LinkError(f"frame header sync {data[:3].hex()}")
@@ -208,14 +226,16 @@ class LinkDecoder:
         carried = data[140]
         if carried not in (0, 1):
             raise LinkError(f"code-length flag {carried}")
-        expected = HEADER_FIXED + (LENGTH_BYTES if carried else 0) + 4
-        if len(data) != expected:
-            raise LinkError(f"frame header of {len(data)} bytes, {expected} expected")
         width = int.from_bytes(data[5:7], "big")
         height = int.from_bytes(data[7:9], "big")
         rows_per_slice = int.from_bytes(data[9:11], "big")
         if not 1 <= width <= 4096 or not 1 <= height <= 2176 or rows_per_slice == 0:
             raise LinkError(f"size {width}x{height}, {rows_per_slice} rows per slice")
+        columns = -(-width // 16)
+        map_at = HEADER_FIXED + (LENGTH_BYTES if carried else 0)
+        expected = map_at + left_map_bytes(columns) + 4
+        if len(data) != expected:
+            raise LinkError(f"frame header of {len(data)} bytes, {expected} expected")
         qtables = []
         for table in range(2):
             entries = data[11 + 64 * table:75 + 64 * table]
@@ -227,8 +247,9 @@ class LinkDecoder:
             qtables.append(natural)
         header = FrameHeader(int.from_bytes(data[3:5], "big"), width, height, rows_per_slice, qtables,
                              data[139], bool(carried))
-        header.columns = -(-width // 16)
+        header.columns = columns
         header.rows = -(-height // 16)
+        header.left_open = parse_left_map(data[map_at:map_at + left_map_bytes(columns)], columns)
 
         if carried:
             lengths = data[HEADER_FIXED:HEADER_FIXED + LENGTH_BYTES]
@@ -244,7 +265,7 @@ class LinkDecoder:
                     raise LinkError("set 0 carries lengths other than the default set's")
             self.tables = tables
             self.set_id = header.set_id
-        elif self.tables is None or header.set_id != self.set_id:
+        elif strict and (self.tables is None or header.set_id != self.set_id):
             raise LinkError(f"set {header.set_id} is not carried and the decoder holds set {self.set_id}")
         return header
 
@@ -282,6 +303,17 @@ class LinkDecoder:
         slices = -(-header.rows // header.rows_per_slice)
         if len(datas) != 1 + slices:
             raise LinkError(f"{len(datas) - 1} slice packets, {slices} expected")
+        return self.decode_body(header, {index: datas[1 + index] for index in range(slices)}, partial)
+
+    def decode_body(self, header, slice_datas, partial=False, conceal_unknown=False):
+        """Decode the slices of a frame whose header is parsed; slice_datas maps index to (TUSER, bytes).
+
+        A slice missing from slice_datas is lost and concealed whole with the
+        co-located MBs of the reference. With conceal_unknown, a slice whose
+        table set the decoder does not hold is treated as lost too. Intra MBs
+        take left availability from the header's left map.
+        """
+        slices = -(-header.rows // header.rows_per_slice)
 
         planes = {
             "Y": np.zeros((16 * header.rows, 16 * header.columns), dtype=np.int64),
@@ -294,14 +326,33 @@ class LinkDecoder:
         self.slices = []
         on_default = False
         for index in range(slices):
-            user, data = datas[1 + index]
-            reader = Reader(self.check_slice(data, header, index, user))
-            set_id = data[7]
-            if on_default and set_id != 0:
-                raise LinkError(f"slice {index}: set {set_id} after an earlier slice of the frame used the default")
-            on_default = set_id == 0
-            tables = self.defaults if set_id == 0 else self.tables
             first_row = index * header.rows_per_slice
+            entry = slice_datas.get(index)
+            tables = None
+            if entry is not None:
+                user, data = entry
+                reader = Reader(self.check_slice(data, header, index, user))
+                set_id = data[7]
+                if on_default and set_id != 0:
+                    raise LinkError(f"slice {index}: set {set_id} after an earlier slice of the frame used the "
+                                    "default")
+                on_default = set_id == 0
+                if set_id == 0:
+                    tables = self.defaults
+                elif self.tables is not None and set_id == self.set_id:
+                    tables = self.tables
+                elif not conceal_unknown:
+                    raise LinkError(f"slice {index}: set {set_id} is not held")
+            if tables is None:
+                for mb_y in range(first_row, min(first_row + header.rows_per_slice, header.rows)):
+                    for mb_x in range(header.columns):
+                        self.mbs.append(None)
+                        self.decoded.append(False)
+                        self.conceal(planes, mb_x, mb_y)
+                self.slice_bits.append(0)
+                self.slices.append(DecodedSlice(index, None if entry is None else set_id, 0,
+                                                "lost" if entry is None else "unknown set", 0))
+                continue
             end = "whole"
             count = 0
             for mb_y in range(first_row, min(first_row + header.rows_per_slice, header.rows)):
@@ -318,7 +369,7 @@ class LinkDecoder:
                     count += 1
                     if mb.mb_type == 1:
                         mb.mv = (vector[0] + mb.mvd[0], vector[1] + mb.mvd[1])
-                    self.rebuild(mb, planes, header, mb_x, mb_y, mb_y > first_row)
+                    self.rebuild(mb, planes, header, mb_x, mb_y, mb_y > first_row, header.left_open[mb_x])
                     vector = mb.mv if mb.mb_type == 1 else (0, 0)
             self.slice_bits.append(reader.position)
             self.slices.append(DecodedSlice(index, set_id, count, end, reader.position))
@@ -419,8 +470,8 @@ class LinkDecoder:
 
     # reconstruction
 
-    def rebuild(self, mb, planes, header, mb_x, mb_y, top_ok):
-        left_ok = mb_x > 0
+    def rebuild(self, mb, planes, header, mb_x, mb_y, top_ok, left_ok=None):
+        left_ok = mb_x > 0 if left_ok is None else left_ok and mb_x > 0
         if mb.mb_type in (0, 1):
             if self.reference is None or self.reference["Y"].shape != planes["Y"].shape:
                 raise LinkError(f"MB ({mb_x}, {mb_y}) is predicted, and the decoder holds no reference "
