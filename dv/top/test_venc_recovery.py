@@ -1,0 +1,755 @@
+"""Recovery through jv_venc: loss reports, the lost-header rule and the refresh band, against the model, the
+rules of the specification and a receiver behind a lossy link."""
+
+import dataclasses
+import math
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from venc_agents import LossReport, cycles_now
+from venc_env import FrameSpec, regs
+from venc_link import (
+    RESP_SLVERR,
+    LinkScene,
+    LinkSpec,
+    layout_for,
+    link_admission_limit,
+    link_fallback_bound,
+    mb_grid,
+    moved_source,
+)
+from venc_recovery import (
+    FRAME_MODULO,
+    map_change_at,
+    REFRESH_POS,
+    STATUS_LOSS_BUSY,
+    WIDEN_CYCLES,
+    RecoveryTest,
+    header_report,
+    no_older,
+    prediction_columns,
+    slice_report,
+)
+from test_venc_corner import offer_loss, offer_record_beat
+from jv_model import huffman, link, records
+
+SKIP, INTER, INTRA = link.MB_SKIP, link.MB_INTER, link.MB_INTRA
+
+
+class SceneTest(RecoveryTest):
+    """A moving scene of one size, frames built from the reference that the block wrote."""
+
+    def scene_at(self, width, height, pan=(2, 1), fresh=1, **fields):
+        self.scene = LinkScene(width, height, self.np_rng, pan=pan, fresh=fresh)
+        self.layout = layout_for(*mb_grid(width, height), self.rng)
+        self.fields = dict(fields)
+        self.number = 0
+
+    def next_spec(self, **fields):
+        merged = dict(self.fields)
+        merged.update(fields)
+        spec = LinkSpec(self.scene.width, self.scene.height, self.scene.frame(self.number), layout=self.layout,
+                        **merged)
+        self.number += 1
+        self.build_records(spec)
+        return spec
+
+    async def frame(self, label, lost=(), mid=None, exact=True, extra=None, **fields):
+        spec = self.next_spec(**fields)
+        outcome = await self.recovery_frame(spec, label, lost=lost, mid=mid, exact=exact)
+        await self.check_loss(label, extra)
+        return spec, outcome
+
+    def must_match(self, spec, label):
+        difference = self.receiver_difference(spec)
+        assert difference is None, f"{label}: the receiver differs from the encoder's reconstruction: {difference}"
+
+    def must_differ(self, spec, label):
+        assert self.receiver_difference(spec) is not None, \
+            f"{label}: the receiver matches although a packet was lost, so the test shows nothing"
+
+
+@pyuvm.test()
+class LateSliceReports(SceneTest):
+    """Slice drops reported 0 to 6 frames late, between frames and at idle points inside a frame.
+
+    The receiver must match the encoder's reconstruction from the first frame that starts after the report.
+    Reports 5 and 6 frames late are older than the history and make the next frame intra.
+    """
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=200)
+        self.scene_at(64, 48, pan=(2, 1), rows_per_slice=1, vrange=(16, 16))
+        columns, rows = mb_grid(64, 48)
+        await self.frame("intra frame")
+        for delay in range(7):
+            self.backpressure(("random", "bursty", "toggle")[delay % 3], seed=210 + delay)
+            lost_slice = self.rng.randrange(rows)
+            label = f"delay {delay}"
+            lossy = self.rules.next_frame
+            report = slice_report(lossy, lost_slice)
+            if delay == 0:
+                # reported inside its own frame, once the next slice's first MB is decided
+                position = min(columns * (lost_slice + 1) + 1, columns * rows - 1)
+                spec, _ = await self.frame(f"{label}: slice {lost_slice} lost and reported in its frame",
+                                           lost=[lost_slice + 1], mid=(position, [report]))
+                self.must_differ(spec, label)
+            else:
+                spec, _ = await self.frame(f"{label}: slice {lost_slice} lost", lost=[lost_slice + 1])
+                self.must_differ(spec, label)
+                for later in range(1, delay + 1):
+                    inside = later == delay and delay % 2
+                    mid = (columns * rows // 2, [report]) if inside else None
+                    await self.frame(f"{label}: frame {later} after the loss", mid=mid)
+                if not delay % 2:
+                    outcomes = await self.report_between([report], label)
+                    older = delay >= 5
+                    assert outcomes[0].intra == older, f"{label}: outcome {outcomes[0].kind}"
+                    await self.check_loss(f"{label}: report")
+            spec, outcome = await self.frame(f"{label}: first frame after the report")
+            self.must_match(spec, f"{label}: first frame after the report")
+            if delay >= 5:
+                assert outcome.result.intra_frame, f"{label}: a report older than the history made no intra frame"
+            spec, _ = await self.frame(f"{label}: second frame after the report")
+            self.must_match(spec, f"{label}: second frame after the report")
+        self.logger.info(f"{self.region_checked} MBs checked against the region rules")
+
+
+@pyuvm.test()
+class ReportPlacement(SceneTest):
+    """Reports in the frame-start cycle and around it, naming the current frame, a future frame, a frame older
+    than the history, a JPEG frame, a rejected frame, and a slice past the frame."""
+
+    watchdog_cycles = 4_000_000
+
+    async def sweep_start(self, frame_of, offset, label, cleared=()):
+        """The next frame's start-of-frame header taken at edge h, so its frame-start cycle ends at edge h + 1, and
+        a slice report on slice 1 that completes at edge h + 1 + offset. cleared are rows that the report clears
+        in the new frame's live map before its first MB reads them. Returns the report's edge less h, the report,
+        the spec, the plan and the index of the frame's first header in the header log."""
+        dut = self.dut
+        spec = self.next_spec(vectors={(0, 0): (0, 0)})
+        await self.program_link(spec)
+        await self.check_ref_buf(label)
+        await self.rec.idle()
+        first_header = len(self.header_log.headers)
+        with map_change_at(0, set(cleared)):
+            plan = self.plan_frame(spec, label, None)
+        report = slice_report(frame_of(plan.result.frame_num), 1)
+        stream = records.beat_stream(spec.records)
+        header_edge = cycles_now() + 12
+        loss = cocotb.start_soon(offer_loss(dut, header_edge + 1 + offset, frame=report.frame,
+                                            slice_index=report.slice))
+        accepted = await offer_record_beat(dut, header_edge, stream[0][0], stream[0][1])
+        assert accepted == header_edge, f"{label}: header taken at {accepted}, offered at {header_edge}"
+        self.rec.send_beats(stream[1:])
+        edge = await loss
+        return edge - header_edge, report, spec, plan, first_header
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=220)
+        self.scene_at(64, 48, pan=(1, 1), rows_per_slice=1, vrange=(16, 16))
+        columns, rows = mb_grid(64, 48)
+        await self.frame("intra frame")
+        await self.frame("predicted frame")
+
+        # a report naming the frame about to start, moved across its frame-start cycle
+        seen = {}
+        self.backpressure("none", seed=0)
+        for offset in (-3, -2, -1, 0, 1, 3):
+            label = f"report at {offset:+d} from the frame-start cycle"
+            relative, report, spec, plan, first_header = await self.sweep_start(lambda frame: frame, offset, label)
+            await self.finish_link(plan.result, plan.first, label)
+            status = await self.status()
+            event = await self.read_reg(regs.EVENT)
+            error = bool(event >> 12 & 1)
+            if relative <= -1:
+                assert error, f"{label}: a report {-relative} edges before the header, taken against the history " \
+                    "before the frame, must raise LOSS_ERR for a frame not yet started"
+            elif relative >= 1:
+                assert not error, f"{label}: a report in or after the frame-start cycle names the new frame and " \
+                    "must not raise LOSS_ERR"
+            else:
+                self.logger.info(f"{label}: report in the cycle that takes the start-of-frame header, taken "
+                                 f"{'before' if error else 'after'} the frame start")
+            seen[relative] = error
+            # the rules take the report on the side the block did
+            if not error:
+                band = self.frame_started(spec, plan.result)
+            outcome = self.rules.place(report)
+            if error:
+                band = self.frame_started(spec, plan.result)
+            self.model_report(outcome, inside=True)
+            await self.close_frame(plan, status)
+            self.after_frame(spec, plan, band, first_header, (), label)
+            await self.check_loss(label)
+            await self.frame(f"{label}: the frame after")
+        self.logger.info(f"LOSS_ERR by report edge less header edge: {sorted(seen.items())}")
+
+        # a report naming the current frame in the frame-start cycle of the next: taken against the new frame
+        label = "report on the current frame in the frame-start cycle"
+        # the first MB keeps to row 0, so only MBs that the bound covers can read the cleared row 1
+        relative, report, spec, plan, first_header = await self.sweep_start(lambda frame: frame - 1, 0, label,
+                                                                            cleared={1})
+        assert relative == 1, f"{label}: report {relative} edges after the header"
+        band = self.frame_started(spec, plan.result)
+        outcome = self.rules.place(report, cycles_now())
+        assert outcome.kind == "slice" and outcome.entry == 1, outcome
+        await self.finish_link(plan.result, plan.first, label)
+        status = await self.status()
+        self.model_report(outcome, inside=True)
+        await self.close_frame(plan, status)
+        self.after_frame(spec, plan, band, first_header, (), label)
+        await self.check_loss(label)
+        await self.frame(f"{label}: the frame after")
+
+        # reports between frames
+        self.backpressure("random", seed=221)
+        current = self.rules.frame_num
+        cases = [
+            ("a future frame", slice_report(current + 1, 0), "not yet started"),
+            ("half the number space ahead", slice_report(current + 32768, 0), "not yet started"),
+            ("a slice past the frame", slice_report(current, rows), "slice past the frame"),
+            ("the largest slice index", slice_report(current, 511), "slice past the frame"),
+            ("the current frame", slice_report(current, 2), "slice of the current frame"),
+        ]
+        for name, report, kind in cases:
+            outcomes = await self.report_between([report], name)
+            assert outcomes[0].kind == kind, f"{name}: the rules give {outcomes[0].kind}"
+            await self.check_loss(name)
+        spec, outcome = await self.frame("frame after the reports between frames")
+
+        await self.jpeg_between("JPEG frame")
+        jpeg_number = self.rules.frame_num
+        limit = link_admission_limit(64, 48, 1, link_fallback_bound(huffman.DEFAULT_SET))
+        await self.frame("rejected link frame", budget=limit - 1)
+        rejected_number = self.rules.frame_num
+        await self.frame("frame after the rejection")
+        for name, report in (("the JPEG frame", slice_report(jpeg_number, 0)),
+                             ("the JPEG frame's header", header_report(jpeg_number)),
+                             ("the rejected frame", slice_report(rejected_number, 1))):
+            outcomes = await self.report_between([report], name)
+            assert outcomes[0].kind == "JPEG or rejected frame", f"{name}: the rules give {outcomes[0].kind}"
+            await self.check_loss(name)
+        for count in range(3):
+            await self.frame(f"frame {count} to fill the history")
+        oldest = self.rules.history[-1].frame
+        outcomes = await self.report_between([slice_report(oldest - 1, 0)], "a frame older than the history")
+        assert outcomes[0].kind == "older than the history", f"older report: {outcomes[0].kind}"
+        await self.check_loss("a report older than the history")
+        spec, outcome = await self.frame("frame after the old report")
+        assert outcome.result.intra_frame, "a report older than the history made no intra frame"
+        outcomes = await self.report_between([slice_report(self.rules.frame_num - 32767, 0)],
+                                             "a report 32767 frames back")
+        assert outcomes[0].kind == "before the last intra frame", outcomes[0].kind
+        await self.check_loss("a report 32767 frames back")
+        outcomes = await self.report_between([header_report(self.rules.frame_num)], "the current frame's header")
+        assert outcomes[0].intra and outcomes[0].lost_header and not outcomes[0].clear_map
+        await self.check_loss("the current frame's header")
+        spec, outcome = await self.frame("frame after the header report")
+        assert outcome.result.intra_frame and outcome.result.lengths_carried, \
+            "after a lost current header the next frame must be intra and carry the code lengths"
+
+
+@pyuvm.test()
+class LostHeaders(SceneTest):
+    """Lost frame headers with adaptation every frame and every fourth frame (DR-7).
+
+    The report makes the next frame intra with the code lengths carried, byte for byte against the model, and
+    the receiver matches from that frame on. A report at an idle point inside a frame puts the slices that start
+    after it on the default set.
+    """
+
+    watchdog_cycles = 5_000_000
+
+    async def body(self):
+        await self.start(quality=75, pauses="random", seed=230)
+        for every, pauses in ((1, "random"), (4, "bursty")):
+            self.backpressure(pauses, seed=231 + every)
+            self.scene_at(64, 48, pan=(1, -1), rows_per_slice=1, vrange=(16, 16))
+            for count in range(6):
+                await self.frame(f"every {every}: frame {count}", adapt=int(count % every == 0))
+            lossy = self.rules.next_frame
+            spec, outcome = await self.frame(f"every {every}: header lost", lost=[0], adapt=int(every == 1))
+            self.must_differ(spec, f"every {every}: header lost")
+            spec, outcome = await self.frame(f"every {every}: frame after the lost header", adapt=int(every == 1))
+            outcomes = await self.report_between([header_report(lossy)], f"every {every}: header report")
+            assert outcomes[0].kind == "header" and outcomes[0].intra, outcomes[0].kind
+            await self.check_loss(f"every {every}: header report")
+            spec, outcome = await self.frame(f"every {every}: first frame after the report", adapt=int(every == 1))
+            header = self.bs.packets[outcome.first].data
+            assert header[140] == 1, f"every {every}: the frame after a lost-header report does not carry lengths"
+            assert outcome.result.intra_frame
+            self.must_match(spec, f"every {every}: first frame after the report")
+            spec, outcome = await self.frame(f"every {every}: second frame after the report", adapt=int(every == 1))
+            self.must_match(spec, f"every {every}: second frame after the report")
+
+        # a header report at an idle point inside a frame: the slices started after it use the default set
+        await self.frame("frame on the adapted set", adapt=1)
+        lossy = self.rules.frame_num
+        columns, rows = mb_grid(64, 48)
+        spec = self.next_spec(adapt=0)
+        label = "header report inside a frame"
+        await self.header_inside(spec, columns + 1, header_report(lossy), label)
+
+
+    async def header_inside(self, spec, position, report, label):
+        """The model takes a lost-header report only between frames; inside a frame the set switch is its own."""
+        encode = getattr(self.encoder, "encode_with_reports", None)
+        assert encode is not None, f"{label}: the model cannot apply a lost-header report inside a frame " \
+            "(no Encoder.encode_with_reports), so the default-set slices cannot be checked"
+
+
+@pyuvm.test()
+class IntraChains(SceneTest):
+    """Vertical intra chains below a lost slice, reported one and two frames late (DR-10).
+
+    Two-row slices and a vertical range of one MB row: the MBs below the lost rows read them by vector or carry
+    them down by vertical intra prediction to the end of their slice, and the receiver must match from the frame
+    after the report.
+    """
+
+    watchdog_cycles = 4_000_000
+
+    def chain_spec(self, lost_rows):
+        """Row below the lost rows inter from them, rows under it vertical stripes."""
+        width, height = 64, 96
+        columns, rows = mb_grid(width, height)
+        reference = self.reference_for(LinkSpec(width, height, None))
+        vectors = {(x, y): (0, 0) for y in range(rows) for x in range(columns)}
+        below = max(lost_rows) + 1
+        for x in range(columns):
+            vectors[(x, below)] = (0, -16)
+        planes = moved_source(reference, vectors, self.np_rng, noise=1)
+        for x in range(columns):
+            for y in range(below + 1, rows):
+                column = planes["Y"][16 * below + 15, 16 * x:16 * x + 16]
+                planes["Y"][16 * y:16 * y + 16, 16 * x:16 * x + 16] = column
+        spec = LinkSpec(width, height, planes, layout=self.layout, rows_per_slice=2, vrange=(16, 16), lambda_=64,
+                        vectors=vectors)
+        self.build_records(spec)
+        return spec
+
+    async def body(self):
+        await self.start(quality=80, pauses="random", seed=240)
+        self.scene_at(64, 96, pan=(0, 0), rows_per_slice=2, vrange=(16, 16))
+        for delay in (1, 2):
+            self.backpressure(("random", "bursty")[delay - 1], seed=241 + delay)
+            await self.frame(f"delay {delay}: frame before the loss")
+            lossy = self.rules.next_frame
+            spec, _ = await self.frame(f"delay {delay}: slice 1 lost", lost=[2])
+            for later in range(delay):
+                spec = self.chain_spec([2, 3])
+                outcome = await self.recovery_frame(spec, f"delay {delay}: chain frame {later}")
+                await self.check_loss(f"delay {delay}: chain frame {later}")
+                kinds = [(decision.y, decision.type_name, decision.modes) for decision in outcome.result.decisions]
+                chained = [kind for kind in kinds if kind[0] >= 5 and kind[1] == "intra" and 2 in (kind[2] or ())]
+                assert chained, f"delay {delay}: no vertical intra MB below the lost rows: {kinds}"
+            outcomes = await self.report_between([slice_report(lossy, 1)], f"delay {delay}: report")
+            widened = outcomes[0].pending
+            assert max(widened) == 5 if delay == 1 else max(widened) >= 5, \
+                f"delay {delay}: pending rows {widened} do not reach the end of the chain's slice"
+            await self.check_loss(f"delay {delay}: report")
+            spec, _ = await self.frame(f"delay {delay}: first frame after the report")
+            self.must_match(spec, f"delay {delay}: first frame after the report")
+            spec, _ = await self.frame(f"delay {delay}: second frame after the report")
+            self.must_match(spec, f"delay {delay}: second frame after the report")
+
+
+@pyuvm.test()
+class LastSliceNextFrame(SceneTest):
+    """The last slice lost and reported in the next frame at several points of it (RR-1).
+
+    Each report is sent at an idle point, so the frame is compared byte for byte with the model applying the
+    report at the same MB. The receiver matches from the frame after, and no MB decided after the report reads a
+    row that it cleared.
+    """
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=250)
+        self.scene_at(64, 64, pan=(1, 2), rows_per_slice=1, vrange=(32, 32))
+        columns, rows = mb_grid(64, 64)
+        await self.frame("intra frame")
+        for number, position in enumerate((1, columns * 2, columns * rows - 1)):
+            self.backpressure(("random", "bursty", "toggle")[number], seed=251 + number)
+            lossy = self.rules.next_frame
+            spec, _ = await self.frame(f"point {position}: last slice lost", lost=[rows])
+            self.must_differ(spec, f"point {position}: last slice lost")
+            spec, outcome = await self.frame(f"point {position}: report inside the next frame",
+                                             mid=(position, [slice_report(lossy, rows - 1)]))
+            spec, _ = await self.frame(f"point {position}: frame after the report")
+            self.must_match(spec, f"point {position}: frame after the report")
+
+
+@pyuvm.test()
+class FullRateReports(SceneTest):
+    """Reports at full rate across several frame starts (RR-5).
+
+    With a vertical range of 0 and one row per slice the rows of each report do not depend on which frame is
+    current when it is taken, so every frame is compared byte for byte. Each frame start may be delayed by at
+    most one widening against the same frame start without reports.
+    """
+
+    watchdog_cycles = 4_000_000
+
+    async def start_delay(self, spec, label, reports=()):
+        """One frame, with the reports streaming from before its start until its header packet is out; returns the
+        cycles from the start-of-frame offer to the first sample beat taken.
+
+        The rules and the model take every report before the frame, and again after its verdict for the next
+        frame: the rows are the same either way, and reports keep coming after the verdict.
+        """
+        first_header = len(self.header_log.headers)
+        samples = len(self.header_log.sof_samples)
+        offers = len(self.header_log.sof_offered)
+        await self.program_link(spec)
+        await self.rec.idle()
+        for report in reports:
+            self.model_report(self.rules.place(report))
+        plan = self.plan_frame(spec, label, None)
+        band = self.frame_started(spec, plan.result)
+        stop = [False]
+        sent = [0]
+
+        async def keep_sending():
+            while not stop[0]:
+                await self.port.stream([reports[sent[0] % len(reports)]])
+                sent[0] += 1
+
+        stream = None
+        if reports:
+            stream = cocotb.start_soon(keep_sending())
+            await ClockCycles(self.dut.clk, 60)
+        self.rec.send_beats(records.beat_stream(spec.records))
+        if stream is not None:
+            await self.bs.wait_packets(plan.first + 1)
+            stop[0] = True
+            await stream
+            await self.wait_loss_idle(label)
+            self.rules.counts["LOSS"] += sent[0] - len(reports)
+            entry = self.rules.history[1]
+            for report in reports:
+                first, last = entry.slice_span(report.slice)
+                rows = range(first, last + 1)
+                self.rules.pending.update(rows)
+                link.mark_rows(self.encoder, rows)
+                self.later_pending.update(rows)
+        await self.finish_link(plan.result, plan.first, label)
+        status = await self.status()
+        await self.close_frame(plan, status)
+        self.after_frame(spec, plan, band, first_header, (), label)
+        await self.check_loss(label)
+        return self.header_log.sof_samples[samples] - self.header_log.sof_offered[offers]
+
+    async def body(self):
+        await self.start(quality=70, pauses="none", seed=260)
+        self.no_backpressure()
+        self.scene_at(64, 48, pan=(0, 0), fresh=0, rows_per_slice=1, vrange=(16, 0))
+        await self.frame("intra frame")
+        baseline = await self.start_delay(self.next_spec(), "frame without reports")
+        worst = 0
+        for number in range(3):
+            previous = self.rules.frame_num
+            reports = [slice_report(previous, 1), slice_report(previous, 2)]
+            delay = await self.start_delay(self.next_spec(), f"frame {number} with reports at full rate", reports)
+            self.logger.info(f"frame {number}: frame start {delay} cycles after the offer, {baseline} without reports")
+            worst = max(worst, delay - baseline)
+            assert delay <= baseline + WIDEN_CYCLES, \
+                f"frame {number}: frame start {delay} cycles after the offer, {baseline} without reports"
+            spec, _ = await self.frame(f"frame {number}: next frame")
+        self.metric("recovery_frame_start_delay_by_reports", worst, "cycles", WIDEN_CYCLES, "<=")
+
+
+@pyuvm.test()
+class ReportsBeforeIntra(SceneTest):
+    """Slice and header reports naming frames before an intra frame, one of them made intra by a size change
+    (RR-4): no rows marked, no intra request, and the lost-header rule still applied."""
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=270)
+        self.scene_at(64, 48, rows_per_slice=1, vrange=(16, 16))
+        await self.frame("intra frame")
+        await self.frame("predicted frame")
+        lossy = self.rules.next_frame
+        await self.frame("frame that loses its header and slice 1", lost=[0, 2])
+        outcomes = await self.report_between([header_report(lossy)], "header report")
+        assert outcomes[0].intra
+        await self.check_loss("header report")
+        spec, outcome = await self.frame("intra frame after the header report")
+        assert outcome.result.intra_frame
+        outcomes = await self.report_between([slice_report(lossy, 1), header_report(lossy)],
+                                             "slice and header reports before the intra frame")
+        assert [item.kind for item in outcomes] == ["slice before the last intra frame",
+                                                    "header before the last intra frame"], outcomes
+        await self.check_loss("reports before the intra frame")
+        spec, outcome = await self.frame("frame after the late reports")
+        assert not outcome.result.intra_frame, "a report before the last intra frame raised the intra request"
+        assert self.bs.packets[outcome.first].data[140] == 1, "the lost-header rule did not resend the lengths"
+        self.must_match(spec, "frame after the late reports")
+
+        # an intra frame by a size change
+        lossy = self.rules.next_frame
+        await self.frame("frame whose slice 0 is lost", lost=[1])
+        self.scene_at(80, 48, rows_per_slice=1, vrange=(16, 16))
+        spec, outcome = await self.frame("intra frame by a size change")
+        assert outcome.result.intra_frame
+        outcomes = await self.report_between([slice_report(lossy, 0), header_report(lossy)],
+                                             "reports on the frame before the size change")
+        assert [item.kind for item in outcomes] == ["slice before the last intra frame",
+                                                    "header before the last intra frame"], outcomes
+        await self.check_loss("reports before the size change")
+        spec, outcome = await self.frame("frame after the size change")
+        assert not outcome.result.intra_frame, "a report before a size change forced a second intra frame"
+        self.must_match(spec, "frame after the size change")
+
+
+@pyuvm.test()
+class HeaderDuringJpeg(SceneTest):
+    """A lost link header reported during a JPEG frame between link frames (RR-2).
+
+    The JPEG frame, which installs a built set, is compared byte for byte with the model as every JPEG frame,
+    and the next link frame is intra and resends the current set.
+    """
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="bursty", seed=280)
+        self.scene_at(64, 48, rows_per_slice=1, vrange=(16, 16))
+        await self.frame("intra frame")
+        await self.jpeg_between("JPEG frame that is counted", adapt=1)
+        lossy = self.rules.next_frame
+        # the lost header carries the set that this frame installs, and no later frame replaces it
+        await self.frame("link frame whose header is lost", lost=[0], adapt=1)
+        jpeg = FrameSpec(32, 16, 1, rows_per_slice=1, adapt=0, content="random", rng=self.np_rng,
+                         qtables=self.banks[0])
+        result, first = await self.run_frame(jpeg, label="JPEG frame with a report", wait=False)
+        self.rules.start_other()
+        await self.bs.wait_packets(first + 1)
+        await RisingEdge(self.dut.clk)
+        await self.port.send(header_report(lossy))
+        outcome = self.rules.place(header_report(lossy))
+        assert outcome.kind == "header of the current frame", outcome.kind
+        self.model_report(outcome)
+        await self.finish_frame(result, first)
+        await self.check_loss("JPEG frame with the report")
+        spec, frame_outcome = await self.frame("link frame after the JPEG frame")
+        header = self.bs.packets[frame_outcome.first].data
+        assert frame_outcome.result.intra_frame and header[140] == 1, \
+            "the link frame after the report is not intra or does not resend the set"
+        self.must_match(spec, "link frame after the JPEG frame")
+
+
+@pyuvm.test()
+class DescriptorChanges(SceneTest):
+    """Rows per slice, vertical range and W changed between frames with reports naming the older frames, W from
+    8 to 0 and back (RR-3), a size change, and JPEG and rejected frames between link frames with reports."""
+
+    watchdog_cycles = 6_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=290)
+        width, height = 160, 48
+        columns, rows = mb_grid(width, height)
+        self.scene_at(width, height, pan=(2, 0), rows_per_slice=1, vrange=(16, 16), refresh=8)
+        await self.frame("intra frame")
+        for count in range(3):
+            await self.frame(f"refresh frame {count}")
+            await self.check_refresh_pos(f"refresh frame {count}")
+
+        # W = 0: every column refreshed, no column rule, records frozen in steps
+        stepped = 0
+        for count in range(3):
+            spec, outcome = await self.frame(f"W 0 frame {count}", refresh=0)
+            for decision in outcome.result.decisions:
+                assert link.MB_SKIP in decision.costs or not decision.skip_ok, \
+                    f"W 0 frame {count}: MB ({decision.x}, {decision.y}) lost skip with its row valid"
+                stepped += int(decision.mb_type in (SKIP, INTER) and decision.x % 8 == 0 and decision.x)
+            await self.check_refresh_pos(f"W 0 frame {count}")
+        assert stepped, "no skip or inter MB in the columns at the old band steps while W was 0"
+        spec, outcome = await self.frame("W 8 again", refresh=8)
+        assert self.rules.current.first == 0
+        await self.check_refresh_pos("W 8 again")
+
+        # rows per slice and vertical range change, reports name the older frames
+        lossy = self.rules.next_frame
+        await self.frame("two rows per slice, slice 0 lost", lost=[1], rows_per_slice=2, vrange=(16, 32))
+        await self.frame("one row per slice", rows_per_slice=1, vrange=(16, 0))
+        await self.jpeg_between("JPEG frame between")
+        limit = link_admission_limit(width, height, 3, link_fallback_bound(huffman.DEFAULT_SET))
+        await self.frame("rejected frame", budget=limit - 1, rows_per_slice=3)
+        outcomes = await self.report_between([slice_report(lossy, 0)], "report after JPEG and rejected frames")
+        assert outcomes[0].kind == "slice" and outcomes[0].entry == 1, outcomes[0]
+        await self.check_loss("report after JPEG and rejected frames")
+        spec, _ = await self.frame("frame after the report", rows_per_slice=1, vrange=(16, 16))
+        self.must_match(spec, "frame after the report")
+
+        # a report pending over a size change
+        lossy = self.rules.next_frame
+        await self.frame("slice 2 lost", lost=[3])
+        outcomes = await self.report_between([slice_report(lossy, 2)], "report before the size change")
+        self.scene_at(96, 48, pan=(1, 0), rows_per_slice=1, vrange=(16, 16), refresh=4)
+        spec, outcome = await self.frame("size change")
+        assert outcome.result.intra_frame
+        self.must_match(spec, "size change")
+        await self.frame("after the size change")
+        await self.check_refresh_pos("after the size change")
+
+    async def check_refresh_pos(self, label):
+        value = await self.read_reg(REFRESH_POS)
+        band = self.rules.current
+        assert bool(value >> 8 & 1) == band.rules, f"{label}: REFRESH_POS.BAND {value >> 8 & 1}"
+        if band.rules:
+            assert value & 0xFF == band.first, f"{label}: REFRESH_POS.FIRST {value & 0xFF}, expected {band.first}"
+
+
+@pyuvm.test()
+class ResetMidRecovery(SceneTest):
+    """A reset while reports stream and a frame is in flight, then a report in the first cycle after reset."""
+
+    watchdog_cycles = 3_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=300)
+        self.scene_at(64, 48, rows_per_slice=1, vrange=(16, 16))
+        await self.frame("intra frame")
+        await self.frame("predicted frame")
+        spec = self.next_spec()
+        await self.program_link(spec)
+        plan = self.plan_frame(spec, "frame cut by reset", None)
+        self.rec.send_beats(records.beat_stream(spec.records))
+        frame = self.rules.frame_num
+        streaming = cocotb.start_soon(self.port.stream([slice_report(frame, index % 3) for index in range(200)]))
+        while len(self.store.bursts) < plan.bursts_before + 6:
+            await ClockCycles(self.dut.clk, 5)
+        streaming.cancel()
+        self.port.idle()
+
+        # reset, with a report waiting on the port from the first cycle after it
+        self.dut.rst_n.value = 0
+        self.port.drive(slice_report(0, 0))
+        await self.reset(cycles=4, wait_init=False)
+        self.port.drive(slice_report(0, 0))
+        release = self.reset_release
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.dut.loss_ready.value == 1:
+                break
+        taken = cycles_now()
+        self.port.idle()
+        edge = taken - release
+        self.scoreboard.flush()
+        self.store.flush()
+        self.fresh_model()
+        assert edge == regs.FIRST_TRANSFER_EDGE, f"first report transfer at edge {edge}, " \
+            f"expected {regs.FIRST_TRANSFER_EDGE}"
+        outcome = self.rules.place(slice_report(0, 0))
+        assert outcome.kind == "empty history"
+        await self.apb.read(regs.STATUS)
+        await self.wait_loss_idle("report after reset")
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        await self.program_qt(self.banks)
+        await self.check_loss("report in the first cycle after reset")
+        self.scene_at(64, 48, rows_per_slice=1, vrange=(16, 16))
+        spec, outcome = await self.frame("first frame after reset")
+        assert outcome.result.intra_frame
+        outcomes = await self.report_between([slice_report(5, 0)], "report naming a frame from before the reset")
+        assert outcomes[0].kind == "not yet started", outcomes[0].kind
+        await self.check_loss("report naming a frame from before the reset")
+        await self.frame("second frame after reset")
+
+
+class DropAndRefresh(SceneTest):
+    """Random slice drops with no report, then frames until the receiver matches the encoder's reconstruction,
+    against ceil(columns / W) + 1."""
+
+    SIZES = ()
+    drop_frames = 3
+
+    async def converge(self, width, height, refresh, label, rows_per_slice=1):
+        columns, rows = mb_grid(width, height)
+        target = math.ceil(columns / refresh) + 1
+        self.scene_at(width, height, pan=(3, 1), fresh=1, rows_per_slice=rows_per_slice, vrange=(16, 16),
+                      refresh=refresh)
+        await self.frame(f"{label}: intra frame")
+        slices = -(-rows // rows_per_slice)
+        differed = False
+        for count in range(self.drop_frames):
+            lost = sorted(self.rng.sample(range(1, slices + 1), 1 + self.rng.randrange(2)))
+            spec, _ = await self.frame(f"{label}: drop frame {count}, packets {lost} lost", lost=lost)
+            differed |= self.receiver_difference(spec) is not None
+        assert differed, f"{label}: no drop made the receiver differ"
+        for count in range(1, target + 1):
+            spec, _ = await self.frame(f"{label}: frame {count} after the last drop")
+            if self.receiver_difference(spec) is None:
+                self.logger.info(f"{label}: the receiver matches {count} frames after the last drop, target {target}")
+                self.metric(f"refresh_frames_{label.replace(' ', '_')}", count, "frames", target, "<=")
+                return count
+        raise AssertionError(f"{label}: the receiver still differs {target} frames after the last drop: "
+                             f"{self.receiver_difference(spec)}")
+
+
+@pyuvm.test()
+class DropAndRefreshSmall(DropAndRefresh):
+    """Drop and refresh on 96x48 frames for W of 1, 2 and 4, the last not dividing the six columns (DR-6 with
+    the vectors of a panning scene on both sides of the band)."""
+
+    watchdog_cycles = 8_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=310)
+        for number, refresh in enumerate((4, 2, 1)):
+            self.backpressure(("random", "bursty", "random")[number], seed=311 + number)
+            await self.converge(96, 48, refresh, f"96x48 W {refresh}")
+
+
+@pyuvm.test()
+class BandVectors(SceneTest):
+    """Vectors next to the refresh band in both directions (DR-6), and past the frame edge into invalid rows and
+    dirty columns; every candidate that the column rule forbids must be missing from the model's MB."""
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self):
+        await self.start(quality=75, pauses="random", seed=320)
+        width, height = 96, 48
+        columns, rows = mb_grid(width, height)
+        self.scene_at(width, height, pan=(0, 0), fresh=0, rows_per_slice=1, vrange=(64, 32), refresh=2)
+        await self.frame("intra frame")
+        await self.frame("refresh frame with row 2 lost by a write error", lost=[2], extra={"AXI_ERR": 1},
+                         write_errors={(0, 2, "luma"): RESP_SLVERR})
+        forbidden = 0
+        for count in range(4):
+            band = self.rules.r_cur
+            vectors = {}
+            for y in range(rows):
+                for x in range(columns):
+                    reach = (-20, 20, -40, 40, 0)[(x + y + count) % 5]
+                    vectors[(x, y)] = (reach, (-20, 0, 20)[(x + count) % 3] if x in (0, columns - 1) else 0)
+            reference = self.reference_for(LinkSpec(width, height, None))
+            planes = moved_source(reference, vectors, self.np_rng, noise=1)
+            spec = LinkSpec(width, height, planes, layout=self.layout, rows_per_slice=1, vrange=(64, 32),
+                            refresh=2, lambda_=64, vectors=vectors)
+            self.build_records(spec)
+            lost = [1 + count % rows]
+            outcome = await self.recovery_frame(spec, f"vector frame {count}", lost=lost)
+            await self.check_loss(f"vector frame {count}")
+            frame_band = self.rules.current
+            for decision in outcome.result.decisions:
+                x = decision.x
+                read = prediction_columns(x, decision.mv[0], columns)
+                allowed = all(no_older(frame_band.r_ref[column], frame_band.r_cur[x]) for column in read)
+                if not allowed and decision.inter_ok:
+                    assert link.MB_INTER not in decision.costs, \
+                        f"vector frame {count}: MB ({x}, {decision.y}) may be inter reading columns {read}"
+                    forbidden += 1
+        assert forbidden, "no MB had a vector into a column that the column rule forbids"
+        self.logger.info(f"{forbidden} inter candidates removed by the column rule")

@@ -1,0 +1,753 @@
+"""Recovery in the link suites: the rules of loss reports and the refresh band, the lossy link and its receiver,
+the report port, and the per-MB region assertion."""
+
+import copy
+import zlib
+from collections import Counter
+from contextlib import contextmanager
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from venc_agents import LossReport, cycles_now, value_of
+from venc_env import FrameSpec, regs
+from venc_link import (
+    MAP_ROWS,
+    LinkOutcome,
+    LinkTest,
+    check_link_packets,
+    first_plane_difference,
+    grey_reference,
+    link_banks,
+    mb_grid,
+    prediction_rows,
+)
+from jv_model import link, link_decoder, records
+
+REFRESH_POS = 0x094
+STATUS_LOST_HDR = 1 << 8
+STATUS_LOSS_BUSY = 1 << 9
+LOSS_EVENTS = {"LOSS": 8, "LOSS_ERR": 12, "LOSS_INTRA": 13}
+
+HISTORY_LENGTH = 5
+AGE_LIMIT = 1 << 15
+FRAME_MODULO = 1 << 16
+SEQUENCE_MODULO = 1 << 10
+QUEUE_DEPTH = 4
+WIDEN_CYCLES = 16
+# bound of the specification: t + 20 (q + 1), taken with a full queue ahead
+REPORT_BOUND = 20 * (QUEUE_DEPTH + 1)
+MAX_COLUMNS = 256
+
+MB_SKIP, MB_INTER, MB_INTRA = link.MB_SKIP, link.MB_INTER, link.MB_INTRA
+
+
+def no_older(a, b):
+    """Refresh record a is no older than b, across counter wrap."""
+    return (a - b) % SEQUENCE_MODULO < SEQUENCE_MODULO // 2
+
+
+def prediction_columns(mb_x, mv_x, columns):
+    """MB columns that the clamped luma prediction of an MB reads (specification, "Refresh band")."""
+    left = int(np.clip(16 * mb_x + mv_x, 0, 16 * columns - 1)) // 16
+    right = int(np.clip(16 * mb_x + 15 + mv_x, 0, 16 * columns - 1)) // 16
+    return list(range(left, right + 1))
+
+
+def slice_report(frame, slice_index):
+    return LossReport(frame & 0xFFFF, slice_index, 0)
+
+
+def header_report(frame):
+    return LossReport(frame & 0xFFFF, 0, 1)
+
+
+# the rules of the specification, section "Recovery", kept apart from the model
+
+@dataclass
+class HistoryEntry:
+    frame: int
+    age: int
+    rows: int
+    slice_rows: int
+    vrange: int
+    intra: bool
+
+    def slice_span(self, index):
+        first = index * self.slice_rows
+        return first, min(first + self.slice_rows - 1, self.rows - 1)
+
+
+@dataclass
+class ReportOutcome:
+    """What one report does: rows cleared in the live map (A) and made pending (B), and its other effects."""
+
+    report: LossReport
+    kind: str
+    entry: int | None = None
+    cleared: tuple = ()
+    pending: tuple = ()
+    intra: bool = False
+    clear_map: bool = False
+    lost_header: bool = False
+    error: bool = False
+
+
+@dataclass
+class FrameBand:
+    """The refresh state that an accepted link frame is coded with."""
+
+    frame: int
+    columns: int
+    rows: int
+    intra: bool
+    rules: bool
+    band: tuple
+    first: int
+    r_ref: list
+    r_cur: list
+    start_valid: list
+    clears: list = field(default_factory=list)
+
+    def left_blocked(self):
+        """Columns whose left samples the left rule withholds."""
+        if not self.rules:
+            return set()
+        return {x for x in range(1, self.columns) if not no_older(self.r_cur[x - 1], self.r_cur[x])}
+
+
+class RecoveryRules:
+    """Frame history, report placement, widening, lost-header rule, reference map and refresh records,
+    written from the specification, section "Recovery", as an independent check of the block and the model."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.next_frame = 0
+        self.frame_num = 0
+        self.history = []
+        self.last_intra_age = None
+        self.intra_request = True
+        self.live_valid = [False] * MAP_ROWS
+        self.pending = set()
+        self.lost_header = False
+        self.size = None
+        self.sequence = 0
+        self.r_ref = [0] * MAX_COLUMNS
+        self.r_cur = [0] * MAX_COLUMNS
+        self.band_kind = None
+        self.band_first = 0
+        self.band_width = 0
+        self.counts = Counter()
+        self.current = None
+
+    # frame starts
+
+    def _start(self):
+        self.frame_num = self.next_frame
+        self.next_frame = (self.next_frame + 1) % FRAME_MODULO
+        for entry in self.history:
+            entry.age = min(entry.age + 1, AGE_LIMIT)
+        if self.last_intra_age is not None:
+            self.last_intra_age = min(self.last_intra_age + 1, AGE_LIMIT)
+        return self.frame_num
+
+    def start_other(self):
+        """A JPEG frame or a rejected link frame: only the ages move."""
+        return self._start()
+
+    def start_link(self, width, height, rows_per_slice, vertical_range, refresh):
+        frame = self._start()
+        columns, rows = mb_grid(width, height)
+        intra = self.intra_request or self.size != (width, height)
+        self.intra_request = False
+        self.size = (width, height)
+        self.history.insert(0, HistoryEntry(frame, 0, rows, min(rows_per_slice, rows), -(-vertical_range // 16),
+                                            intra))
+        del self.history[HISTORY_LENGTH:]
+        if intra:
+            self.last_intra_age = 0
+        self.live_valid = [row not in self.pending for row in range(MAP_ROWS)]
+        self.pending = set()
+        self.lost_header = False
+
+        self.sequence = (self.sequence + 1) % SEQUENCE_MODULO
+        self.r_ref = list(self.r_cur)
+        first = 0
+        if intra or refresh == 0:
+            band = range(columns)
+            kind = "intra" if intra else "off"
+        else:
+            if self.band_kind == "band":
+                first = self.band_first + self.band_width
+                if first >= columns:
+                    first = 0
+            band = range(first, min(first + refresh, columns))
+            kind = "band"
+        for column in band:
+            self.r_cur[column] = self.sequence
+        self.band_kind, self.band_first, self.band_width = kind, first, refresh
+        self.current = FrameBand(frame, columns, rows, intra, kind == "band", tuple(band), first, list(self.r_ref),
+                                 list(self.r_cur), list(self.live_valid))
+        return self.current
+
+    # reports
+
+    def widen(self, rows, entry):
+        if rows is None or entry.intra:
+            return None
+        first, last = rows
+        first = max(first - entry.vrange, 0)
+        last = min(last + entry.vrange, entry.rows - 1)
+        last = min(entry.slice_rows * (last // entry.slice_rows + 1) - 1, entry.rows - 1)
+        return first, last
+
+    @staticmethod
+    def span_rows(rows):
+        return () if rows is None else tuple(range(rows[0], rows[1] + 1))
+
+    def place(self, report, edge=None):
+        """Apply one report as the block takes it; edge is its transfer edge while a frame is being coded."""
+        self.counts["LOSS"] += 1
+        outcome = self._place(report)
+        if outcome.error:
+            self.counts["LOSS_ERR"] += 1
+        if outcome.intra:
+            self.counts["LOSS_INTRA"] += 1
+            self.intra_request = True
+        if outcome.lost_header:
+            self.lost_header = True
+        if outcome.clear_map:
+            self.live_valid = [False] * MAP_ROWS
+        for row in outcome.cleared:
+            self.live_valid[row] = False
+        self.pending.update(outcome.pending)
+        if edge is not None and self.current is not None and (outcome.clear_map or outcome.cleared):
+            rows = set(range(MAP_ROWS)) if outcome.clear_map else set(outcome.cleared)
+            self.current.clears.append((edge + REPORT_BOUND, rows))
+        return outcome
+
+    def _place(self, report):
+        if not self.history:
+            return ReportOutcome(report, "empty history")
+        distance = (self.frame_num - report.frame) % FRAME_MODULO
+        if distance >= FRAME_MODULO // 2:
+            return ReportOutcome(report, "not yet started", error=True)
+        named = [index for index, entry in enumerate(self.history) if entry.age < AGE_LIMIT and entry.age == distance]
+        if named:
+            index = named[0]
+            entry = self.history[index]
+            if not report.header and report.slice * entry.slice_rows >= entry.rows:
+                return ReportOutcome(report, "slice past the frame", index, error=True)
+            before_intra = any(self.history[younger].intra for younger in range(index))
+            if not report.header:
+                if index == 0:
+                    first, last = entry.slice_span(report.slice)
+                    return ReportOutcome(report, "slice of the current frame", 0, pending=tuple(range(first, last + 1)))
+                if before_intra:
+                    return ReportOutcome(report, "slice before the last intra frame", index)
+                rows = entry.slice_span(report.slice)
+                for younger in range(index - 1, 0, -1):
+                    rows = self.widen(rows, self.history[younger])
+                cleared = self.widen(rows, self.history[0]) if rows is not None else None
+                return ReportOutcome(report, "slice", index, cleared=self.span_rows(rows),
+                                     pending=self.span_rows(cleared))
+            if index == 0:
+                return ReportOutcome(report, "header of the current frame", 0, intra=True, lost_header=True)
+            if before_intra:
+                return ReportOutcome(report, "header before the last intra frame", index, lost_header=True)
+            return ReportOutcome(report, "header", index, intra=True, clear_map=True, lost_header=True)
+        ages = [entry.age for entry in self.history if entry.age < AGE_LIMIT]
+        if ages and distance < max(ages):
+            return ReportOutcome(report, "JPEG or rejected frame", error=True)
+        intra_known = self.last_intra_age is not None and self.last_intra_age < AGE_LIMIT
+        if intra_known and distance > self.last_intra_age:
+            return ReportOutcome(report, "before the last intra frame", lost_header=bool(report.header))
+        return ReportOutcome(report, "older than the history", intra=True, clear_map=True,
+                             lost_header=bool(report.header))
+
+
+# receiver behind a lossy link
+
+def empty_slice(frame, index, set_id):
+    body = bytes((0x4A, 0x56, 0x01)) + (frame & 0xFFFF).to_bytes(2, "big") + index.to_bytes(2, "big") + \
+        bytes((set_id,)) + (0).to_bytes(4, "big")
+    return body + (zlib.crc32(body) & 0xFFFFFFFF).to_bytes(4, "big")
+
+
+class Receiver(link_decoder.LinkDecoder):
+    """The model decoder at the far end of a lossy link.
+
+    A lost slice is concealed with the co-located MBs of the receiver's reference, and a frame whose header was
+    lost, or whose set the receiver does not hold, is concealed whole. The refresh band is not in the stream, so
+    the testbench hands the receiver the columns whose left samples the left rule withholds.
+    """
+
+    def __init__(self):
+        super().__init__()
+        self.blocked = set()
+        self.concealed_frames = 0
+
+    def rebuild(self, mb, planes, header, mb_x, mb_y, top_ok):
+        if mb.mb_type == MB_INTRA and mb_x in self.blocked:
+            # the MB decoded as if it stood in column 0 of planes that start at its own column
+            shifted = {"Y": planes["Y"][:, 16 * mb_x:], "Cb": planes["Cb"][:, 8 * mb_x:],
+                       "Cr": planes["Cr"][:, 8 * mb_x:]}
+            return super().rebuild(mb, shifted, header, 0, mb_y, top_ok)
+        return super().rebuild(mb, planes, header, mb_x, mb_y, top_ok)
+
+    def conceal_frame(self, columns, rows):
+        self.concealed_frames += 1
+        if self.reference is None or self.reference["Y"].shape != (16 * rows, 16 * columns):
+            self.reference = grey_reference(columns, rows)
+        return {name: plane.copy() for name, plane in self.reference.items()}
+
+    def receive(self, packets, columns, rows, lost=(), blocked=()):
+        """Planes after one frame; lost holds the lost packet indices, 0 the frame header."""
+        lost = set(lost)
+        self.blocked = set(blocked)
+        if 0 in lost:
+            return self.conceal_frame(columns, rows)
+        try:
+            header = copy.deepcopy(self).parse_header(bytes(packets[0][1]))
+        except link_decoder.LinkError:
+            return self.conceal_frame(columns, rows)
+        passed = [packets[0]]
+        on_default = False
+        for index, (tuser, data) in enumerate(packets[1:]):
+            if 1 + index in lost:
+                data = empty_slice(header.frame_num, index, 0 if on_default else header.set_id)
+            on_default = data[7] == 0 and header.set_id != 0
+            passed.append((tuser, data))
+        return self.decode_frame(passed, partial=True)
+
+
+# report port
+
+class ReportPort:
+    """Loss reports on the port with exact timing, plus a monitor of every transfer, whoever drives it."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.transfers = []
+        self.task = cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value == 1 and dut.loss_valid.value == 1 and dut.loss_ready.value == 1:
+                self.transfers.append((cycles_now(), LossReport(value_of(dut.loss_frame), value_of(dut.loss_slice),
+                                                                value_of(dut.loss_header))))
+
+    def drive(self, report):
+        self.dut.loss_valid.value = 1
+        self.dut.loss_frame.value = report.frame
+        self.dut.loss_slice.value = report.slice
+        self.dut.loss_header.value = report.header
+
+    async def send(self, report, limit=2000):
+        """Drive one report from now until it transfers; returns the transfer edge. Call just after an edge."""
+        dut = self.dut
+        self.drive(report)
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value == 1 and dut.loss_ready.value == 1:
+                dut.loss_valid.value = 0
+                return cycles_now()
+        dut.loss_valid.value = 0
+        raise AssertionError(f"loss report {report} not taken within {limit} cycles")
+
+    async def stream(self, reports, limit=2000):
+        """Reports back to back, valid never low between them; returns their transfer edges."""
+        dut = self.dut
+        edges = []
+        for report in reports:
+            self.drive(report)
+            for _ in range(limit):
+                await RisingEdge(dut.clk)
+                if dut.rst_n.value == 1 and dut.loss_ready.value == 1:
+                    edges.append(cycles_now())
+                    break
+            else:
+                dut.loss_valid.value = 0
+                raise AssertionError(f"loss report {report} not taken within {limit} cycles")
+        dut.loss_valid.value = 0
+        return edges
+
+    def idle(self):
+        self.dut.loss_valid.value = 0
+
+
+class HeaderLog:
+    """Edge and address of every record header beat accepted at the record input, and the first edge at which
+    each start-of-frame header was offered."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.headers = []
+        self.sof_offered = []
+        self.sof_samples = []
+        self.task = cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        at_header = True
+        offered = False
+        after_sof = False
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value != 1:
+                at_header, offered, after_sof = True, False, False
+                continue
+            if dut.rec_tvalid.value != 1:
+                continue
+            data = value_of(dut.rec_tdata) or 0
+            if at_header and data & 1 and not offered:
+                self.sof_offered.append(cycles_now())
+                offered = True
+            if dut.rec_tready.value != 1:
+                continue
+            if at_header:
+                self.headers.append((cycles_now(), (data >> 16) & 0x3FF, (data >> 32) & 0x3FF, data & 1))
+                offered = False
+                after_sof = bool(data & 1)
+            elif after_sof:
+                self.sof_samples.append(cycles_now())
+                after_sof = False
+            at_header = dut.rec_tlast.value == 1
+
+
+# the region rule on the decoded stream
+
+def region_failures(band, mbs, header_edges, vrange, label):
+    """Every MB of a link frame against the row map, the column rule, the left rule and the vector range.
+
+    band is the FrameBand of the frame, mbs the decoder's MBs in raster order (None where not decoded) and
+    header_edges the acceptance edge of each MB's header beat, or None where unknown.
+    """
+    failures = []
+    columns, rows = band.columns, band.rows
+    blocked = band.left_blocked()
+    for position, mb in enumerate(mbs):
+        if mb is None:
+            continue
+        mb_y, mb_x = divmod(position, columns)
+        where = f"{label}: {link.TYPE_NAMES[mb.mb_type]} MB ({mb_x}, {mb_y})"
+        if mb.mb_type == MB_INTRA:
+            for block, mode in enumerate(mb.modes):
+                left_missing = not block & 1 and (mb_x == 0 or mb_x in blocked)
+                if left_missing and mode in (1, 3):
+                    failures.append(f"{where} block {block} uses mode {mode} without its left samples")
+            continue
+        if mb.mb_type not in (MB_SKIP, MB_INTER):
+            continue
+        if band.intra:
+            failures.append(f"{where} in an intra frame")
+            continue
+        vector = (0, 0) if mb.mb_type == MB_SKIP else tuple(mb.mv)
+        invalid = {row for row in range(rows) if not band.start_valid[row]}
+        edge = header_edges[position] if position < len(header_edges) else None
+        for bound, cleared in band.clears:
+            if edge is not None and edge >= bound:
+                invalid |= cleared
+        read = [mb_y] if mb.mb_type == MB_SKIP else prediction_rows(mb_y, vector[1], rows)
+        if invalid & set(read):
+            failures.append(f"{where} vector {vector} reads invalid rows {sorted(invalid & set(read))}")
+        if band.rules:
+            read_columns = [mb_x] if mb.mb_type == MB_SKIP else prediction_columns(mb_x, vector[0], columns)
+            dirty = [column for column in read_columns if not no_older(band.r_ref[column], band.r_cur[mb_x])]
+            if dirty:
+                failures.append(f"{where} vector {vector} reads columns {dirty} whose reference records "
+                                f"{[band.r_ref[column] for column in dirty]} are older than its own {band.r_cur[mb_x]}")
+        if mb.mb_type == MB_INTER and (abs(vector[0]) > vrange[0] or abs(vector[1]) > vrange[1]):
+            failures.append(f"{where} vector {vector} beyond VRANGE {vrange}")
+    return failures
+
+
+@contextmanager
+def map_change_at(position, rows):
+    """The model's region checks with rows invalid from the position-th coded MB on.
+
+    The model takes a report only between frames, so a report that the block applied at an idle point inside a
+    frame is given to it by counting its region checks, which it makes once per coded MB in coding order.
+    """
+    original = link.region_checks
+    calls = [0]
+
+    def checks(valid, mb_y, mv, frame_rows):
+        if calls[0] >= position:
+            valid = [flag and row not in rows for row, flag in enumerate(valid)]
+        calls[0] += 1
+        return original(valid, mb_y, mv, frame_rows)
+
+    link.region_checks = checks
+    try:
+        yield calls
+    finally:
+        link.region_checks = original
+
+
+# base test
+
+class RecoveryTest(LinkTest):
+    """Link tests with loss reports, a lossy link to a receiver and the recovery checks on every link frame."""
+
+    def end_of_elaboration_phase(self):
+        super().end_of_elaboration_phase()
+        self.port = ReportPort(self.dut)
+        self.header_log = HeaderLog(self.dut)
+
+    def fresh_model(self):
+        super().fresh_model()
+        self.link_model.decoder = Receiver()
+        self.rules = RecoveryRules()
+        self.receiver = Receiver()
+        self.receiver_planes = None
+        self.loss_counts = Counter()
+        self.region_checked = 0
+        self.later_pending = set()
+
+    async def start(self, quality=70, pauses="random", seed=1):
+        await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
+        self.banks = link_banks(quality, quality)
+        await self.program_qt(self.banks)
+        self.backpressure(pauses, seed=seed)
+
+    # events and status
+
+    async def check_loss(self, label, extra=None):
+        """STATUS of the loss unit, LOSS_ERR and LOSS_INTRA with their counters against the rules, then
+        check_events for the rest with the rules' LOSS count."""
+        status = await self.status()
+        assert not status & STATUS_LOSS_BUSY, f"{label}: STATUS.LOSS_BUSY set with no report outstanding"
+        assert bool(status & STATUS_LOST_HDR) == self.rules.lost_header, \
+            f"{label}: STATUS.LOST_HDR {int(bool(status & STATUS_LOST_HDR))}, expected {int(self.rules.lost_header)}"
+        assert bool(status & regs.STATUS_INTRA_REQ) == self.rules.intra_request, \
+            f"{label}: STATUS.INTRA_REQ {int(bool(status & regs.STATUS_INTRA_REQ))}, expected " \
+            f"{int(self.rules.intra_request)}"
+        event = await self.read_reg(regs.EVENT)
+        mask = 0
+        for name in ("LOSS_ERR", "LOSS_INTRA"):
+            count = self.rules.counts[name] - self.loss_counts[name]
+            bit = event >> LOSS_EVENTS[name] & 1
+            assert bit == int(bool(count)), f"{label}: EVENT.{name} {bit}, {count} expected"
+            counter = await self.read_reg(regs.CNT_BASE + 4 * LOSS_EVENTS[name])
+            assert counter == count, f"{label}: CNT_{name} {counter}, expected {count}"
+            await self.write_reg(regs.CNT_BASE + 4 * LOSS_EVENTS[name], 0)
+            mask |= 1 << LOSS_EVENTS[name]
+        if event & mask:
+            await self.write_reg(regs.EVENT, event & mask)
+        losses = self.rules.counts["LOSS"] - self.loss_counts["LOSS"]
+        self.loss_counts = Counter(self.rules.counts)
+        await self.check_events(extra={"LOSS": losses, **(extra or {})})
+
+    async def wait_loss_idle(self, label, limit=4000):
+        start = cycles_now()
+        while cycles_now() - start < limit:
+            status = await self.status()
+            if not status & STATUS_LOSS_BUSY:
+                return status
+            await ClockCycles(self.dut.clk, 8)
+        raise AssertionError(f"{label}: STATUS.LOSS_BUSY still set {limit} cycles after the last report")
+
+    # reports
+
+    async def report_between(self, reports, label):
+        """Reports while no frame is open, each taken against the last accepted link frame."""
+        outcomes = []
+        for report in reports:
+            await RisingEdge(self.dut.clk)
+            await self.port.send(report)
+            outcome = self.rules.place(report)
+            self.model_report(outcome)
+            outcomes.append(outcome)
+        await self.wait_loss_idle(label)
+        return outcomes
+
+    def model_report(self, outcome, inside=False):
+        """The model's state after a report: pending rows, the intra request and the next header's lengths.
+
+        Rows made pending inside a frame reach the testbench's own map only after that frame is checked.
+        """
+        if outcome.intra:
+            self.encoder.intra_request = True
+            if not inside:
+                self.intra_pending = True
+        if outcome.lost_header:
+            self.encoder.link_header_carried = False
+        link.mark_rows(self.encoder, outcome.pending)
+        if inside:
+            self.later_pending.update(outcome.pending)
+        else:
+            self.map_pending.update(outcome.pending)
+
+    def receiver_reports(self, frame, lost):
+        """The reports a receiver sends for the packets it lost of one frame."""
+        return [header_report(frame) if index == 0 else slice_report(frame, index - 1) for index in sorted(lost)]
+
+    # frames
+
+    def frame_started(self, spec, result):
+        """The rules at the frame's start, after the model's verdict; the FrameBand of an accepted link frame."""
+        if spec.mode != regs.MODE_LINK or result.rejected:
+            self.rules.start_other()
+            return None
+        band = self.rules.start_link(spec.width, spec.height, spec.rows_per_slice, spec.vrange[1], spec.refresh)
+        assert band.frame == result.frame_num, f"frame numbers differ: rules {band.frame}, model {result.frame_num}"
+        assert band.intra == result.intra_frame, \
+            f"frame {band.frame}: the rules code an intra frame: {band.intra}, the model: {result.intra_frame}"
+        self.link_model.decoder.blocked = band.left_blocked()
+        return band
+
+    async def recovery_frame(self, spec, label, lost=(), mid=None, exact=True):
+        """One link frame through the block, the lossy link and the receiver, with every recovery check.
+
+        lost lists the packets that the link drops (0 the frame header, s + 1 slice s). mid = (position, reports)
+        sends the reports at an idle point once position MBs are decided: the record input is held, the reports
+        go out once the frame store has taken the bursts of those MBs and the pipeline has drained, and the rest
+        of the records follow once STATUS.LOSS_BUSY reads 0. With exact clear the packets are checked by their
+        invariants and not against the model's bytes.
+        """
+        await self.program_link(spec)
+        await self.check_ref_buf(label)
+        first_header = len(self.header_log.headers)
+        position, reports = mid if mid is not None else (0, ())
+        cleared = self.preview_cleared(spec, reports) if reports else set()
+        if cleared and exact:
+            with map_change_at(position, cleared):
+                plan = self.plan_frame(spec, label, None)
+        else:
+            plan = self.plan_frame(spec, label, None)
+        if not exact and not plan.result.rejected:
+            for _ in plan.result.packets:
+                self.scoreboard.expected.pop()
+            plan.deferred = self.scoreboard.defer(len(plan.result.packets), label)
+        band = self.frame_started(spec, plan.result)
+
+        if mid is None:
+            self.rec.send_beats(records.beat_stream(spec.records))
+        else:
+            assert position >= 1, f"{label}: an idle point inside a frame follows at least one MB"
+            self.rec.send_beats(records.beat_stream(spec.records[:position]))
+            await self.rec.idle()
+            while len(self.store.bursts) < plan.bursts_before + 2 * position:
+                await ClockCycles(self.dut.clk, 10)
+            await ClockCycles(self.dut.clk, 200)
+            for report in reports:
+                await RisingEdge(self.dut.clk)
+                edge = await self.port.send(report)
+                outcome = self.rules.place(report, edge - REPORT_BOUND)
+                self.model_report(outcome, inside=True)
+            await self.wait_loss_idle(label)
+            self.rec.send_beats(records.beat_stream(spec.records[position:]))
+        await self.finish_link(plan.result, plan.first, label)
+        status = await self.status()
+        if not exact:
+            return await self.close_loose(plan, status, band, first_header, lost, label)
+        outcome = await self.close_frame(plan, status)
+        if band is not None:
+            self.after_frame(spec, plan, band, first_header, lost, label)
+        return outcome
+
+    def preview_cleared(self, spec, reports):
+        """Rows that reports will clear in the live map of the frame about to start."""
+        trial = copy.deepcopy(self.rules)
+        trial.start_link(spec.width, spec.height, spec.rows_per_slice, spec.vrange[1], spec.refresh)
+        rows = set()
+        for report in reports:
+            outcome = trial.place(report)
+            assert not outcome.lost_header, "a lost-header report inside a frame needs the model's set switch"
+            rows |= set(range(MAP_ROWS)) if outcome.clear_map else set(outcome.cleared)
+        return rows
+
+    async def close_frame(self, plan, status):
+        raised = False
+        if status is not None:
+            label = plan.label
+            assert not status & STATUS_LOSS_BUSY, f"{label}: STATUS.LOSS_BUSY set after the frame"
+            assert bool(status & STATUS_LOST_HDR) == self.rules.lost_header, \
+                f"{label}: STATUS.LOST_HDR {int(bool(status & STATUS_LOST_HDR))}, expected {int(self.rules.lost_header)}"
+            raised = self.rules.intra_request and not plan.result.rejected
+            if raised:
+                assert status & regs.STATUS_INTRA_REQ, f"{label}: STATUS.INTRA_REQ clear after a report raised it"
+                status &= ~regs.STATUS_INTRA_REQ
+                self.encoder.intra_request = False
+            status &= ~(STATUS_LOST_HDR | STATUS_LOSS_BUSY)
+        outcome = await super().close_frame(plan, status)
+        if raised:
+            self.encoder.intra_request = True
+        if not plan.result.rejected:
+            self.intra_pending = self.rules.intra_request
+        self.map_pending.update(self.later_pending)
+        self.later_pending = set()
+        # rows lost by write errors and slices that ended early, which the testbench saw itself
+        self.rules.pending.update(self.map_pending)
+        return outcome
+
+    async def close_loose(self, plan, status, band, first_header, lost, label):
+        """A frame whose decisions depend on when the block took a report: invariants only."""
+        spec, result = plan.spec, plan.result
+        packets = self.bs.packets[plan.first:plan.first + len(result.packets)]
+        seen = [(packet.tuser, packet.data) for packet in packets]
+        check_link_packets(seen, result.frame_num, label)
+        for tuser, data in seen[1:]:
+            assert 8 * len(data) <= spec.budget, f"{label}: slice {(tuser >> 20) & 0x1FF} over budget"
+        assert not self.store.pending(), f"{label}: {self.store.pending()} bursts never issued"
+        columns, rows = spec.grid()
+        stored = self.store.planes(spec.layout, plan.buffer, columns, rows)
+        try:
+            decoded = self.link_model.decode(seen)
+        except link_decoder.LinkError as error:
+            raise AssertionError(f"{label}: the model decoder refuses the block's packets: {error}") from error
+        difference = first_plane_difference(stored, decoded)
+        assert difference is None, f"{label}: frame store against the model decoder: {difference}"
+        for item, packet in zip(plan.deferred, packets):
+            assert item.packet is packet, f"{label}: a packet was caught out of order"
+        self.scoreboard.settle(plan.deferred)
+        if status is not None:
+            assert not status & STATUS_LOSS_BUSY, f"{label}: STATUS.LOSS_BUSY set after the frame"
+        self.map_start()
+        self.check_regions(self.link_model.decoder, result, label)
+        self.map_pending.update(self.later_pending)
+        self.later_pending = set()
+        self.written = plan.buffer
+        self.written_layout = spec.layout
+        self.last_size = (spec.width, spec.height)
+        self.intra_pending = self.rules.intra_request
+        if band is not None:
+            self.after_frame(spec, plan, band, first_header, lost, label)
+        return LinkOutcome(result, plan.first, plan.buffer, plan.start, cycles_now())
+
+    def after_frame(self, spec, plan, band, first_header, lost, label):
+        """Region rule on the block's own packets as decoded, then the receiver behind the lossy link."""
+        decoder = self.link_model.decoder
+        count = len(decoder.mbs)
+        headers = [edge for edge, *_ in self.header_log.headers[first_header:first_header + count]]
+        failures = region_failures(band, decoder.mbs, headers, spec.vrange, label)
+        assert not failures, "; ".join(failures[:4]) + (f" and {len(failures) - 4} more" if len(failures) > 4 else "")
+        self.region_checked += sum(mb is not None for mb in decoder.mbs)
+        packets = [(packet.tuser, packet.data)
+                   for packet in self.bs.packets[plan.first:plan.first + len(plan.result.packets)]]
+        columns, rows = spec.grid()
+        try:
+            self.receiver_planes = self.receiver.receive(packets, columns, rows, lost, band.left_blocked())
+        except link_decoder.LinkError as error:
+            raise AssertionError(f"{label}: the receiver refuses what the link delivered: {error}") from error
+
+    def receiver_difference(self, spec):
+        """Where the receiver differs from the encoder's reconstruction in the frame store, or None."""
+        columns, rows = spec.grid()
+        stored = self.store.planes(self.written_layout, self.written, columns, rows)
+        return first_plane_difference(self.receiver_planes, stored)
+
+    async def jpeg_between(self, label, adapt=0):
+        """A JPEG frame between link frames: the history ages and nothing else in the rules changes."""
+        spec = FrameSpec(32, 16, 1, rows_per_slice=1, adapt=adapt, content="random", rng=self.np_rng,
+                         qtables=self.banks[0])
+        result, _ = await self.run_frame(spec, label=label)
+        self.rules.start_other()
+        return result
