@@ -1,14 +1,14 @@
 """Recovery through jv_venc: loss reports, the lost-header rule and the refresh band, against the model, the
 rules of the specification and a receiver behind a lossy link."""
 
-import dataclasses
+import copy
 import math
 
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from venc_agents import LossReport, cycles_now
+from venc_agents import cycles_now
 from venc_env import FrameSpec, regs
 from venc_link import (
     RESP_SLVERR,
@@ -21,10 +21,8 @@ from venc_link import (
     moved_source,
 )
 from venc_recovery import (
-    FRAME_MODULO,
-    map_change_at,
     REFRESH_POS,
-    STATUS_LOSS_BUSY,
+    REPORT_BOUND,
     WIDEN_CYCLES,
     RecoveryTest,
     header_report,
@@ -56,9 +54,9 @@ class SceneTest(RecoveryTest):
         self.build_records(spec)
         return spec
 
-    async def frame(self, label, lost=(), mid=None, exact=True, extra=None, **fields):
+    async def frame(self, label, drops=(), mid=None, exact=True, extra=None, **fields):
         spec = self.next_spec(**fields)
-        outcome = await self.recovery_frame(spec, label, lost=lost, mid=mid, exact=exact)
+        outcome = await self.recovery_frame(spec, label, drops=drops, mid=mid, exact=exact)
         await self.check_loss(label, extra)
         return spec, outcome
 
@@ -96,11 +94,13 @@ class LateSliceReports(SceneTest):
                 # reported inside its own frame, once the next slice's first MB is decided
                 position = min(columns * (lost_slice + 1) + 1, columns * rows - 1)
                 spec, _ = await self.frame(f"{label}: slice {lost_slice} lost and reported in its frame",
-                                           lost=[lost_slice + 1], mid=(position, [report]))
+                                           drops=[lost_slice], mid=(position, [report]))
                 self.must_differ(spec, label)
             else:
-                spec, _ = await self.frame(f"{label}: slice {lost_slice} lost", lost=[lost_slice + 1])
+                spec, _ = await self.frame(f"{label}: slice {lost_slice} lost", drops=[lost_slice])
                 self.must_differ(spec, label)
+                assert self.reception.reports() == [report], \
+                    f"{label}: the receiver would send {self.reception.reports()}, expected {report}"
                 for later in range(1, delay + 1):
                     inside = later == delay and delay % 2
                     mid = (columns * rows // 2, [report]) if inside else None
@@ -126,29 +126,44 @@ class ReportPlacement(SceneTest):
 
     watchdog_cycles = 4_000_000
 
-    async def sweep_start(self, frame_of, offset, label, cleared=()):
-        """The next frame's start-of-frame header taken at edge h, so its frame-start cycle ends at edge h + 1, and
-        a slice report on slice 1 that completes at edge h + 1 + offset. cleared are rows that the report clears
-        in the new frame's live map before its first MB reads them. Returns the report's edge less h, the report,
-        the spec, the plan and the index of the frame's first header in the header log."""
+    async def sweep_start(self, frame_of, offset, label, points=("start", "verdict")):
+        """The next frame's start-of-frame header taken at edge h, so that its frame-start cycle ends at edge h + 1,
+        and a report on slice 1 that completes at edge h + 1 + offset.
+
+        The model codes the frame once for each point at which the block may take the report; the returned
+        models map each point to (encoder after the frame, result), and the encoder stays at the first point.
+        Returns the report's edge less h, the report, the spec, the plan, the models and the frame's first
+        header in the header log.
+        """
         dut = self.dut
+        # the first MB keeps to row 0, so only MBs that the bound covers can read row 1
         spec = self.next_spec(vectors={(0, 0): (0, 0)})
         await self.program_link(spec)
         await self.check_ref_buf(label)
         await self.rec.idle()
         first_header = len(self.header_log.headers)
-        with map_change_at(0, set(cleared)):
-            plan = self.plan_frame(spec, label, None)
-        report = slice_report(frame_of(plan.result.frame_num), 1)
+        report = slice_report(frame_of(self.encoder.next_frame_num), 1)
+        models = {}
+        start = copy.deepcopy(self.encoder)
+        for point in points[1:]:
+            self.encoder = copy.deepcopy(start)
+            models[point] = (self.encoder, self.link_model.encode(self, spec, reports=[(point, report)]))
+        self.encoder = start
+        self.link_model.schedule = [(points[0], report)]
+        plan = self.plan_frame(spec, label, None)
+        models[points[0]] = (self.encoder, plan.result)
+        for point, (_, result) in models.items():
+            assert result.packets == plan.result.packets, \
+                f"{label}: the model's packets depend on whether the report is taken at {points[0]} or {point}"
         stream = records.beat_stream(spec.records)
         header_edge = cycles_now() + 12
         loss = cocotb.start_soon(offer_loss(dut, header_edge + 1 + offset, frame=report.frame,
-                                            slice_index=report.slice))
+                                            slice_index=report.slice_index))
         accepted = await offer_record_beat(dut, header_edge, stream[0][0], stream[0][1])
         assert accepted == header_edge, f"{label}: header taken at {accepted}, offered at {header_edge}"
         self.rec.send_beats(stream[1:])
         edge = await loss
-        return edge - header_edge, report, spec, plan, first_header
+        return edge - header_edge, report, spec, plan, models, first_header
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=220)
@@ -162,11 +177,11 @@ class ReportPlacement(SceneTest):
         self.backpressure("none", seed=0)
         for offset in (-3, -2, -1, 0, 1, 3):
             label = f"report at {offset:+d} from the frame-start cycle"
-            relative, report, spec, plan, first_header = await self.sweep_start(lambda frame: frame, offset, label)
+            relative, report, spec, plan, models, first_header = await self.sweep_start(lambda frame: frame, offset,
+                                                                                       label)
             await self.finish_link(plan.result, plan.first, label)
             status = await self.status()
-            event = await self.read_reg(regs.EVENT)
-            error = bool(event >> 12 & 1)
+            error = bool(await self.read_reg(regs.EVENT) & regs.event_mask("LOSS_ERR"))
             if relative <= -1:
                 assert error, f"{label}: a report {-relative} edges before the header, taken against the history " \
                     "before the frame, must raise LOSS_ERR for a frame not yet started"
@@ -174,34 +189,30 @@ class ReportPlacement(SceneTest):
                 assert not error, f"{label}: a report in or after the frame-start cycle names the new frame and " \
                     "must not raise LOSS_ERR"
             else:
-                self.logger.info(f"{label}: report in the cycle that takes the start-of-frame header, taken "
+                self.logger.info(f"{label}: a report in the cycle that takes the start-of-frame header is taken "
                                  f"{'before' if error else 'after'} the frame start")
             seen[relative] = error
-            # the rules take the report on the side the block did
-            if not error:
-                band = self.frame_started(spec, plan.result)
-            outcome = self.rules.place(report)
-            if error:
-                band = self.frame_started(spec, plan.result)
-            self.model_report(outcome, inside=True)
+            point = "start" if error else "verdict"
+            self.encoder, plan.result = models[point]
+            band = self.frame_started(spec, plan.result, [(point, report)])
             await self.close_frame(plan, status)
             self.after_frame(spec, plan, band, first_header, (), label)
             await self.check_loss(label)
             await self.frame(f"{label}: the frame after")
         self.logger.info(f"LOSS_ERR by report edge less header edge: {sorted(seen.items())}")
+        assert any(key <= -1 for key in seen) and any(key >= 1 for key in seen), \
+            f"the sweep missed a side of the frame start: {sorted(seen)}"
 
-        # a report naming the current frame in the frame-start cycle of the next: taken against the new frame
+        # a report naming the current frame, in the frame-start cycle of the next, is taken against the new frame
         label = "report on the current frame in the frame-start cycle"
-        # the first MB keeps to row 0, so only MBs that the bound covers can read the cleared row 1
-        relative, report, spec, plan, first_header = await self.sweep_start(lambda frame: frame - 1, 0, label,
-                                                                            cleared={1})
-        assert relative == 1, f"{label}: report {relative} edges after the header"
-        band = self.frame_started(spec, plan.result)
-        outcome = self.rules.place(report, cycles_now())
-        assert outcome.kind == "slice" and outcome.entry == 1, outcome
+        relative, report, spec, plan, models, first_header = await self.sweep_start(
+            lambda frame: frame - 1, 0, label, points=("verdict",))
+        assert relative == 1, f"{label}: the report came {relative} edges after the header"
+        band = self.frame_started(spec, plan.result, [("verdict", report)],
+                                  {0: ("edge", cycles_now() + REPORT_BOUND)})
+        assert plan.result.loss_outcomes[0][1].entry == 1, plan.result.loss_outcomes
         await self.finish_link(plan.result, plan.first, label)
         status = await self.status()
-        self.model_report(outcome, inside=True)
         await self.close_frame(plan, status)
         self.after_frame(spec, plan, band, first_header, (), label)
         await self.check_loss(label)
@@ -211,11 +222,11 @@ class ReportPlacement(SceneTest):
         self.backpressure("random", seed=221)
         current = self.rules.frame_num
         cases = [
-            ("a future frame", slice_report(current + 1, 0), "not yet started"),
-            ("half the number space ahead", slice_report(current + 32768, 0), "not yet started"),
-            ("a slice past the frame", slice_report(current, rows), "slice past the frame"),
-            ("the largest slice index", slice_report(current, 511), "slice past the frame"),
-            ("the current frame", slice_report(current, 2), "slice of the current frame"),
+            ("a future frame", slice_report(current + 1, 0), "future"),
+            ("half the number space ahead", slice_report(current + 32768, 0), "future"),
+            ("a slice past the frame", slice_report(current, rows), "past_frame"),
+            ("the largest slice index", slice_report(current, 511), "past_frame"),
+            ("the current frame", slice_report(current, 2), "slice"),
         ]
         for name, report, kind in cases:
             outcomes = await self.report_between([report], name)
@@ -233,19 +244,19 @@ class ReportPlacement(SceneTest):
                              ("the JPEG frame's header", header_report(jpeg_number)),
                              ("the rejected frame", slice_report(rejected_number, 1))):
             outcomes = await self.report_between([report], name)
-            assert outcomes[0].kind == "JPEG or rejected frame", f"{name}: the rules give {outcomes[0].kind}"
+            assert outcomes[0].kind == "not_link", f"{name}: the rules give {outcomes[0].kind}"
             await self.check_loss(name)
         for count in range(3):
             await self.frame(f"frame {count} to fill the history")
         oldest = self.rules.history[-1].frame
         outcomes = await self.report_between([slice_report(oldest - 1, 0)], "a frame older than the history")
-        assert outcomes[0].kind == "older than the history", f"older report: {outcomes[0].kind}"
+        assert outcomes[0].kind == "older", f"older report: {outcomes[0].kind}"
         await self.check_loss("a report older than the history")
         spec, outcome = await self.frame("frame after the old report")
         assert outcome.result.intra_frame, "a report older than the history made no intra frame"
         outcomes = await self.report_between([slice_report(self.rules.frame_num - 32767, 0)],
                                              "a report 32767 frames back")
-        assert outcomes[0].kind == "before the last intra frame", outcomes[0].kind
+        assert outcomes[0].kind == "older_before_intra", outcomes[0].kind
         await self.check_loss("a report 32767 frames back")
         outcomes = await self.report_between([header_report(self.rules.frame_num)], "the current frame's header")
         assert outcomes[0].intra and outcomes[0].lost_header and not outcomes[0].clear_map
@@ -274,7 +285,7 @@ class LostHeaders(SceneTest):
             for count in range(6):
                 await self.frame(f"every {every}: frame {count}", adapt=int(count % every == 0))
             lossy = self.rules.next_frame
-            spec, outcome = await self.frame(f"every {every}: header lost", lost=[0], adapt=int(every == 1))
+            spec, outcome = await self.frame(f"every {every}: header lost", drops=["header"], adapt=int(every == 1))
             self.must_differ(spec, f"every {every}: header lost")
             spec, outcome = await self.frame(f"every {every}: frame after the lost header", adapt=int(every == 1))
             outcomes = await self.report_between([header_report(lossy)], f"every {every}: header report")
@@ -289,19 +300,19 @@ class LostHeaders(SceneTest):
             self.must_match(spec, f"every {every}: second frame after the report")
 
         # a header report at an idle point inside a frame: the slices started after it use the default set
-        await self.frame("frame on the adapted set", adapt=1)
-        lossy = self.rules.frame_num
         columns, rows = mb_grid(64, 48)
-        spec = self.next_spec(adapt=0)
-        label = "header report inside a frame"
-        await self.header_inside(spec, columns + 1, header_report(lossy), label)
-
-
-    async def header_inside(self, spec, position, report, label):
-        """The model takes a lost-header report only between frames; inside a frame the set switch is its own."""
-        encode = getattr(self.encoder, "encode_with_reports", None)
-        assert encode is not None, f"{label}: the model cannot apply a lost-header report inside a frame " \
-            "(no Encoder.encode_with_reports), so the default-set slices cannot be checked"
+        lossy = self.rules.next_frame
+        await self.frame("frame on a new set, its header lost", drops=["header"], adapt=1)
+        frame_set = self.encoder.set_id
+        assert frame_set, "the frame with the lost header is on the default set"
+        spec, outcome = await self.frame("header report inside a frame", mid=(columns + 1, [header_report(lossy)]))
+        sets = [data[7] for _, data in self.bs.packets[outcome.first + 1:outcome.first + 1 + rows]]
+        assert sets == [frame_set, frame_set, 0], f"slice sets {sets}: slice 2 starts after the report"
+        kinds = {decision.type_name for decision in outcome.result.decisions[columns + 1:]}
+        assert not kinds & {"skip", "inter"}, f"MBs after a lost-header report predict from the reference: {kinds}"
+        spec, outcome = await self.frame("frame after the header report inside a frame")
+        assert outcome.result.intra_frame and self.bs.packets[outcome.first].data[140] == 1
+        self.must_match(spec, "frame after the header report inside a frame")
 
 
 @pyuvm.test()
@@ -341,7 +352,7 @@ class IntraChains(SceneTest):
             self.backpressure(("random", "bursty")[delay - 1], seed=241 + delay)
             await self.frame(f"delay {delay}: frame before the loss")
             lossy = self.rules.next_frame
-            spec, _ = await self.frame(f"delay {delay}: slice 1 lost", lost=[2])
+            spec, _ = await self.frame(f"delay {delay}: slice 1 lost", drops=[1])
             for later in range(delay):
                 spec = self.chain_spec([2, 3])
                 outcome = await self.recovery_frame(spec, f"delay {delay}: chain frame {later}")
@@ -379,7 +390,7 @@ class LastSliceNextFrame(SceneTest):
         for number, position in enumerate((1, columns * 2, columns * rows - 1)):
             self.backpressure(("random", "bursty", "toggle")[number], seed=251 + number)
             lossy = self.rules.next_frame
-            spec, _ = await self.frame(f"point {position}: last slice lost", lost=[rows])
+            spec, _ = await self.frame(f"point {position}: last slice lost", drops=[rows - 1])
             self.must_differ(spec, f"point {position}: last slice lost")
             spec, outcome = await self.frame(f"point {position}: report inside the next frame",
                                              mid=(position, [slice_report(lossy, rows - 1)]))
@@ -411,7 +422,7 @@ class FullRateReports(SceneTest):
         await self.program_link(spec)
         await self.rec.idle()
         for report in reports:
-            self.model_report(self.rules.place(report))
+            self.take_between(report, label)
         plan = self.plan_frame(spec, label, None)
         band = self.frame_started(spec, plan.result)
         stop = [False]
@@ -432,10 +443,13 @@ class FullRateReports(SceneTest):
             stop[0] = True
             await stream
             await self.wait_loss_idle(label)
-            self.rules.counts["LOSS"] += sent[0] - len(reports)
+            repeated = sent[0] - len(reports)
+            self.rules.counts["LOSS"] += repeated
+            self.encoder.recovery.counts["LOSS"] += repeated
+            self.between_events["LOSS"] += repeated
             entry = self.rules.history[1]
             for report in reports:
-                first, last = entry.slice_span(report.slice)
+                first, last = entry.slice_span(report.slice_index)
                 rows = range(first, last + 1)
                 self.rules.pending.update(rows)
                 link.mark_rows(self.encoder, rows)
@@ -479,7 +493,7 @@ class ReportsBeforeIntra(SceneTest):
         await self.frame("intra frame")
         await self.frame("predicted frame")
         lossy = self.rules.next_frame
-        await self.frame("frame that loses its header and slice 1", lost=[0, 2])
+        await self.frame("frame that loses its header and slice 1", drops=["header", 1])
         outcomes = await self.report_between([header_report(lossy)], "header report")
         assert outcomes[0].intra
         await self.check_loss("header report")
@@ -487,8 +501,8 @@ class ReportsBeforeIntra(SceneTest):
         assert outcome.result.intra_frame
         outcomes = await self.report_between([slice_report(lossy, 1), header_report(lossy)],
                                              "slice and header reports before the intra frame")
-        assert [item.kind for item in outcomes] == ["slice before the last intra frame",
-                                                    "header before the last intra frame"], outcomes
+        assert [item.kind for item in outcomes] == ["slice_before_intra",
+                                                    "header_before_intra"], outcomes
         await self.check_loss("reports before the intra frame")
         spec, outcome = await self.frame("frame after the late reports")
         assert not outcome.result.intra_frame, "a report before the last intra frame raised the intra request"
@@ -497,14 +511,14 @@ class ReportsBeforeIntra(SceneTest):
 
         # an intra frame by a size change
         lossy = self.rules.next_frame
-        await self.frame("frame whose slice 0 is lost", lost=[1])
+        await self.frame("frame whose slice 0 is lost", drops=[0])
         self.scene_at(80, 48, rows_per_slice=1, vrange=(16, 16))
         spec, outcome = await self.frame("intra frame by a size change")
         assert outcome.result.intra_frame
         outcomes = await self.report_between([slice_report(lossy, 0), header_report(lossy)],
                                              "reports on the frame before the size change")
-        assert [item.kind for item in outcomes] == ["slice before the last intra frame",
-                                                    "header before the last intra frame"], outcomes
+        assert [item.kind for item in outcomes] == ["slice_before_intra",
+                                                    "header_before_intra"], outcomes
         await self.check_loss("reports before the size change")
         spec, outcome = await self.frame("frame after the size change")
         assert not outcome.result.intra_frame, "a report before a size change forced a second intra frame"
@@ -528,18 +542,22 @@ class HeaderDuringJpeg(SceneTest):
         await self.jpeg_between("JPEG frame that is counted", adapt=1)
         lossy = self.rules.next_frame
         # the lost header carries the set that this frame installs, and no later frame replaces it
-        await self.frame("link frame whose header is lost", lost=[0], adapt=1)
+        await self.frame("link frame whose header is lost", drops=["header"], adapt=1)
         jpeg = FrameSpec(32, 16, 1, rows_per_slice=1, adapt=0, content="random", rng=self.np_rng,
                          qtables=self.banks[0])
-        result, first = await self.run_frame(jpeg, label="JPEG frame with a report", wait=False)
+        report = header_report(lossy)
+        result, first = await self.run_frame(jpeg, label="JPEG frame with a report", wait=False,
+                                             reports=[("verdict", report)])
         self.rules.start_other()
         await self.bs.wait_packets(first + 1)
         await RisingEdge(self.dut.clk)
-        await self.port.send(header_report(lossy))
-        outcome = self.rules.place(header_report(lossy))
-        assert outcome.kind == "header of the current frame", outcome.kind
-        self.model_report(outcome)
+        await self.port.send(report)
+        outcome = self.rules.place(report)
+        assert outcome.kind == "header" and outcome.entry == 0, outcome
+        self.compare_scheduled(result, [outcome], "JPEG frame with a report")
+        self.intra_pending = True
         await self.finish_frame(result, first)
+        await self.wait_loss_idle("JPEG frame with a report")
         await self.check_loss("JPEG frame with the report")
         spec, frame_outcome = await self.frame("link frame after the JPEG frame")
         header = self.bs.packets[frame_outcome.first].data
@@ -570,8 +588,9 @@ class DescriptorChanges(SceneTest):
         for count in range(3):
             spec, outcome = await self.frame(f"W 0 frame {count}", refresh=0)
             for decision in outcome.result.decisions:
-                assert link.MB_SKIP in decision.costs or not decision.skip_ok, \
-                    f"W 0 frame {count}: MB ({decision.x}, {decision.y}) lost skip with its row valid"
+                assert decision.skip_ok == bool(outcome.result.ref_valid[decision.y]), \
+                    f"W 0 frame {count}: MB ({decision.x}, {decision.y}) skip check {decision.skip_ok} with row " \
+                    f"{decision.y} valid {outcome.result.ref_valid[decision.y]}"
                 stepped += int(decision.mb_type in (SKIP, INTER) and decision.x % 8 == 0 and decision.x)
             await self.check_refresh_pos(f"W 0 frame {count}")
         assert stepped, "no skip or inter MB in the columns at the old band steps while W was 0"
@@ -581,7 +600,7 @@ class DescriptorChanges(SceneTest):
 
         # rows per slice and vertical range change, reports name the older frames
         lossy = self.rules.next_frame
-        await self.frame("two rows per slice, slice 0 lost", lost=[1], rows_per_slice=2, vrange=(16, 32))
+        await self.frame("two rows per slice, slice 0 lost", drops=[0], rows_per_slice=2, vrange=(16, 32))
         await self.frame("one row per slice", rows_per_slice=1, vrange=(16, 0))
         await self.jpeg_between("JPEG frame between")
         limit = link_admission_limit(width, height, 3, link_fallback_bound(huffman.DEFAULT_SET))
@@ -594,7 +613,7 @@ class DescriptorChanges(SceneTest):
 
         # a report pending over a size change
         lossy = self.rules.next_frame
-        await self.frame("slice 2 lost", lost=[3])
+        await self.frame("slice 2 lost", drops=[2])
         outcomes = await self.report_between([slice_report(lossy, 2)], "report before the size change")
         self.scene_at(96, 48, pan=(1, 0), rows_per_slice=1, vrange=(16, 16), refresh=4)
         spec, outcome = await self.frame("size change")
@@ -605,6 +624,8 @@ class DescriptorChanges(SceneTest):
 
     async def check_refresh_pos(self, label):
         value = await self.read_reg(REFRESH_POS)
+        assert value == self.encoder.refresh_pos, f"{label}: REFRESH_POS 0x{value:03x}, model " \
+            f"0x{self.encoder.refresh_pos:03x}"
         band = self.rules.current
         assert bool(value >> 8 & 1) == band.rules, f"{label}: REFRESH_POS.BAND {value >> 8 & 1}"
         if band.rules:
@@ -634,8 +655,6 @@ class ResetMidRecovery(SceneTest):
         self.port.idle()
 
         # reset, with a report waiting on the port from the first cycle after it
-        self.dut.rst_n.value = 0
-        self.port.drive(slice_report(0, 0))
         await self.reset(cycles=4, wait_init=False)
         self.port.drive(slice_report(0, 0))
         release = self.reset_release
@@ -651,8 +670,8 @@ class ResetMidRecovery(SceneTest):
         self.fresh_model()
         assert edge == regs.FIRST_TRANSFER_EDGE, f"first report transfer at edge {edge}, " \
             f"expected {regs.FIRST_TRANSFER_EDGE}"
-        outcome = self.rules.place(slice_report(0, 0))
-        assert outcome.kind == "empty history"
+        outcome = self.take_between(slice_report(0, 0), "report after reset")
+        assert outcome.kind == "empty"
         await self.apb.read(regs.STATUS)
         await self.wait_loss_idle("report after reset")
         await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
@@ -662,7 +681,7 @@ class ResetMidRecovery(SceneTest):
         spec, outcome = await self.frame("first frame after reset")
         assert outcome.result.intra_frame
         outcomes = await self.report_between([slice_report(5, 0)], "report naming a frame from before the reset")
-        assert outcomes[0].kind == "not yet started", outcomes[0].kind
+        assert outcomes[0].kind == "future", outcomes[0].kind
         await self.check_loss("report naming a frame from before the reset")
         await self.frame("second frame after reset")
 
@@ -683,8 +702,8 @@ class DropAndRefresh(SceneTest):
         slices = -(-rows // rows_per_slice)
         differed = False
         for count in range(self.drop_frames):
-            lost = sorted(self.rng.sample(range(1, slices + 1), 1 + self.rng.randrange(2)))
-            spec, _ = await self.frame(f"{label}: drop frame {count}, packets {lost} lost", lost=lost)
+            drops = sorted(self.rng.sample(range(slices), 1 + self.rng.randrange(2)))
+            spec, _ = await self.frame(f"{label}: drop frame {count}, slices {drops} lost", drops=drops)
             differed |= self.receiver_difference(spec) is not None
         assert differed, f"{label}: no drop made the receiver differ"
         for count in range(1, target + 1):
@@ -724,7 +743,7 @@ class BandVectors(SceneTest):
         columns, rows = mb_grid(width, height)
         self.scene_at(width, height, pan=(0, 0), fresh=0, rows_per_slice=1, vrange=(64, 32), refresh=2)
         await self.frame("intra frame")
-        await self.frame("refresh frame with row 2 lost by a write error", lost=[2], extra={"AXI_ERR": 1},
+        await self.frame("refresh frame with row 2 lost by a write error", drops=[1], extra={"AXI_ERR": 1},
                          write_errors={(0, 2, "luma"): RESP_SLVERR})
         forbidden = 0
         for count in range(4):
@@ -739,8 +758,7 @@ class BandVectors(SceneTest):
             spec = LinkSpec(width, height, planes, layout=self.layout, rows_per_slice=1, vrange=(64, 32),
                             refresh=2, lambda_=64, vectors=vectors)
             self.build_records(spec)
-            lost = [1 + count % rows]
-            outcome = await self.recovery_frame(spec, f"vector frame {count}", lost=lost)
+            outcome = await self.recovery_frame(spec, f"vector frame {count}", drops=[count % rows])
             await self.check_loss(f"vector frame {count}")
             frame_band = self.rules.current
             for decision in outcome.result.decisions:

@@ -2,34 +2,33 @@
 the report port, and the per-MB region assertion."""
 
 import copy
-import zlib
 from collections import Counter
-from contextlib import contextmanager
 from dataclasses import dataclass, field
 
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from venc_agents import LossReport, cycles_now, value_of
+from venc_agents import cycles_now, value_of
 from venc_env import FrameSpec, regs
 from venc_link import (
     MAP_ROWS,
+    LinkModel,
     LinkOutcome,
     LinkTest,
     check_link_packets,
     first_plane_difference,
-    grey_reference,
     link_banks,
     mb_grid,
     prediction_rows,
 )
-from jv_model import link, link_decoder, records
+from jv_model import link, link_decoder, link_receiver, records
+from jv_model.recovery import LossReport
 
-REFRESH_POS = 0x094
-STATUS_LOST_HDR = 1 << 8
-STATUS_LOSS_BUSY = 1 << 9
-LOSS_EVENTS = {"LOSS": 8, "LOSS_ERR": 12, "LOSS_INTRA": 13}
+REFRESH_POS = regs.REFRESH_POS
+STATUS_LOST_HDR = regs.STATUS_LOST_HDR
+STATUS_LOSS_BUSY = regs.STATUS_LOSS_BUSY
+LOSS_EVENTS = ("LOSS", "LOSS_ERR", "LOSS_INTRA")
 
 HISTORY_LENGTH = 5
 AGE_LIMIT = 1 << 15
@@ -57,11 +56,11 @@ def prediction_columns(mb_x, mv_x, columns):
 
 
 def slice_report(frame, slice_index):
-    return LossReport(frame & 0xFFFF, slice_index, 0)
+    return LossReport(frame & 0xFFFF, slice_index, False)
 
 
 def header_report(frame):
-    return LossReport(frame & 0xFFFF, 0, 1)
+    return LossReport(frame & 0xFFFF, 0, True)
 
 
 # the rules of the specification, section "Recovery", kept apart from the model
@@ -111,11 +110,9 @@ class FrameBand:
     start_valid: list
     clears: list = field(default_factory=list)
 
-    def left_blocked(self):
-        """Columns whose left samples the left rule withholds."""
-        if not self.rules:
-            return set()
-        return {x for x in range(1, self.columns) if not no_older(self.r_cur[x - 1], self.r_cur[x])}
+    def left_open(self):
+        """Per column, whether intra may use the samples of the MB to the left."""
+        return [x > 0 and (not self.rules or no_older(self.r_cur[x - 1], self.r_cur[x])) for x in range(self.columns)]
 
 
 class RecoveryRules:
@@ -209,8 +206,12 @@ class RecoveryRules:
     def span_rows(rows):
         return () if rows is None else tuple(range(rows[0], rows[1] + 1))
 
-    def place(self, report, edge=None):
-        """Apply one report as the block takes it; edge is its transfer edge while a frame is being coded."""
+    def place(self, report, after=None):
+        """Apply one report as the block takes it.
+
+        after is, for a report taken while a frame is coded, ("position", m) when it is taken before MB m's
+        decision, or ("edge", e) when every MB whose header beat is taken at edge e or later sees it.
+        """
         self.counts["LOSS"] += 1
         outcome = self._place(report)
         if outcome.error:
@@ -225,104 +226,49 @@ class RecoveryRules:
         for row in outcome.cleared:
             self.live_valid[row] = False
         self.pending.update(outcome.pending)
-        if edge is not None and self.current is not None and (outcome.clear_map or outcome.cleared):
+        if after is not None and self.current is not None and (outcome.clear_map or outcome.cleared):
             rows = set(range(MAP_ROWS)) if outcome.clear_map else set(outcome.cleared)
-            self.current.clears.append((edge + REPORT_BOUND, rows))
+            self.current.clears.append((after[0], after[1], rows))
         return outcome
 
     def _place(self, report):
         if not self.history:
-            return ReportOutcome(report, "empty history")
+            return ReportOutcome(report, "empty")
         distance = (self.frame_num - report.frame) % FRAME_MODULO
         if distance >= FRAME_MODULO // 2:
-            return ReportOutcome(report, "not yet started", error=True)
+            return ReportOutcome(report, "future", error=True)
         named = [index for index, entry in enumerate(self.history) if entry.age < AGE_LIMIT and entry.age == distance]
         if named:
             index = named[0]
             entry = self.history[index]
-            if not report.header and report.slice * entry.slice_rows >= entry.rows:
-                return ReportOutcome(report, "slice past the frame", index, error=True)
+            if not report.header and report.slice_index * entry.slice_rows >= entry.rows:
+                return ReportOutcome(report, "past_frame", index, error=True)
             before_intra = any(self.history[younger].intra for younger in range(index))
             if not report.header:
                 if index == 0:
-                    first, last = entry.slice_span(report.slice)
-                    return ReportOutcome(report, "slice of the current frame", 0, pending=tuple(range(first, last + 1)))
+                    first, last = entry.slice_span(report.slice_index)
+                    return ReportOutcome(report, "slice", 0, pending=tuple(range(first, last + 1)))
                 if before_intra:
-                    return ReportOutcome(report, "slice before the last intra frame", index)
-                rows = entry.slice_span(report.slice)
+                    return ReportOutcome(report, "slice_before_intra", index)
+                rows = entry.slice_span(report.slice_index)
                 for younger in range(index - 1, 0, -1):
                     rows = self.widen(rows, self.history[younger])
                 cleared = self.widen(rows, self.history[0]) if rows is not None else None
                 return ReportOutcome(report, "slice", index, cleared=self.span_rows(rows),
                                      pending=self.span_rows(cleared))
             if index == 0:
-                return ReportOutcome(report, "header of the current frame", 0, intra=True, lost_header=True)
+                return ReportOutcome(report, "header", 0, intra=True, lost_header=True)
             if before_intra:
-                return ReportOutcome(report, "header before the last intra frame", index, lost_header=True)
+                return ReportOutcome(report, "header_before_intra", index, lost_header=True)
             return ReportOutcome(report, "header", index, intra=True, clear_map=True, lost_header=True)
         ages = [entry.age for entry in self.history if entry.age < AGE_LIMIT]
         if ages and distance < max(ages):
-            return ReportOutcome(report, "JPEG or rejected frame", error=True)
+            return ReportOutcome(report, "not_link", error=True)
         intra_known = self.last_intra_age is not None and self.last_intra_age < AGE_LIMIT
         if intra_known and distance > self.last_intra_age:
-            return ReportOutcome(report, "before the last intra frame", lost_header=bool(report.header))
-        return ReportOutcome(report, "older than the history", intra=True, clear_map=True,
+            return ReportOutcome(report, "older_before_intra", lost_header=bool(report.header))
+        return ReportOutcome(report, "older", intra=True, clear_map=True,
                              lost_header=bool(report.header))
-
-
-# receiver behind a lossy link
-
-def empty_slice(frame, index, set_id):
-    body = bytes((0x4A, 0x56, 0x01)) + (frame & 0xFFFF).to_bytes(2, "big") + index.to_bytes(2, "big") + \
-        bytes((set_id,)) + (0).to_bytes(4, "big")
-    return body + (zlib.crc32(body) & 0xFFFFFFFF).to_bytes(4, "big")
-
-
-class Receiver(link_decoder.LinkDecoder):
-    """The model decoder at the far end of a lossy link.
-
-    A lost slice is concealed with the co-located MBs of the receiver's reference, and a frame whose header was
-    lost, or whose set the receiver does not hold, is concealed whole. The refresh band is not in the stream, so
-    the testbench hands the receiver the columns whose left samples the left rule withholds.
-    """
-
-    def __init__(self):
-        super().__init__()
-        self.blocked = set()
-        self.concealed_frames = 0
-
-    def rebuild(self, mb, planes, header, mb_x, mb_y, top_ok):
-        if mb.mb_type == MB_INTRA and mb_x in self.blocked:
-            # the MB decoded as if it stood in column 0 of planes that start at its own column
-            shifted = {"Y": planes["Y"][:, 16 * mb_x:], "Cb": planes["Cb"][:, 8 * mb_x:],
-                       "Cr": planes["Cr"][:, 8 * mb_x:]}
-            return super().rebuild(mb, shifted, header, 0, mb_y, top_ok)
-        return super().rebuild(mb, planes, header, mb_x, mb_y, top_ok)
-
-    def conceal_frame(self, columns, rows):
-        self.concealed_frames += 1
-        if self.reference is None or self.reference["Y"].shape != (16 * rows, 16 * columns):
-            self.reference = grey_reference(columns, rows)
-        return {name: plane.copy() for name, plane in self.reference.items()}
-
-    def receive(self, packets, columns, rows, lost=(), blocked=()):
-        """Planes after one frame; lost holds the lost packet indices, 0 the frame header."""
-        lost = set(lost)
-        self.blocked = set(blocked)
-        if 0 in lost:
-            return self.conceal_frame(columns, rows)
-        try:
-            header = copy.deepcopy(self).parse_header(bytes(packets[0][1]))
-        except link_decoder.LinkError:
-            return self.conceal_frame(columns, rows)
-        passed = [packets[0]]
-        on_default = False
-        for index, (tuser, data) in enumerate(packets[1:]):
-            if 1 + index in lost:
-                data = empty_slice(header.frame_num, index, 0 if on_default else header.set_id)
-            on_default = data[7] == 0 and header.set_id != 0
-            passed.append((tuser, data))
-        return self.decode_frame(passed, partial=True)
 
 
 # report port
@@ -341,13 +287,13 @@ class ReportPort:
             await RisingEdge(dut.clk)
             if dut.rst_n.value == 1 and dut.loss_valid.value == 1 and dut.loss_ready.value == 1:
                 self.transfers.append((cycles_now(), LossReport(value_of(dut.loss_frame), value_of(dut.loss_slice),
-                                                                value_of(dut.loss_header))))
+                                                                bool(value_of(dut.loss_header)))))
 
     def drive(self, report):
         self.dut.loss_valid.value = 1
         self.dut.loss_frame.value = report.frame
-        self.dut.loss_slice.value = report.slice
-        self.dut.loss_header.value = report.header
+        self.dut.loss_slice.value = report.slice_index
+        self.dut.loss_header.value = int(report.header)
 
     async def send(self, report, limit=2000):
         """Drive one report from now until it transfers; returns the transfer edge. Call just after an edge."""
@@ -424,14 +370,14 @@ class HeaderLog:
 # the region rule on the decoded stream
 
 def region_failures(band, mbs, header_edges, vrange, label):
-    """Every MB of a link frame against the row map, the column rule, the left rule and the vector range.
+    """Every decoded MB of a link frame against the row map, the column rule, the left rule and the vector range.
 
     band is the FrameBand of the frame, mbs the decoder's MBs in raster order (None where not decoded) and
-    header_edges the acceptance edge of each MB's header beat, or None where unknown.
+    header_edges the acceptance edge of each MB's header beat.
     """
     failures = []
     columns, rows = band.columns, band.rows
-    blocked = band.left_blocked()
+    left_open = band.left_open()
     for position, mb in enumerate(mbs):
         if mb is None:
             continue
@@ -439,8 +385,7 @@ def region_failures(band, mbs, header_edges, vrange, label):
         where = f"{label}: {link.TYPE_NAMES[mb.mb_type]} MB ({mb_x}, {mb_y})"
         if mb.mb_type == MB_INTRA:
             for block, mode in enumerate(mb.modes):
-                left_missing = not block & 1 and (mb_x == 0 or mb_x in blocked)
-                if left_missing and mode in (1, 3):
+                if not block & 1 and not left_open[mb_x] and mode in (1, 3):
                     failures.append(f"{where} block {block} uses mode {mode} without its left samples")
             continue
         if mb.mb_type not in (MB_SKIP, MB_INTER):
@@ -451,8 +396,9 @@ def region_failures(band, mbs, header_edges, vrange, label):
         vector = (0, 0) if mb.mb_type == MB_SKIP else tuple(mb.mv)
         invalid = {row for row in range(rows) if not band.start_valid[row]}
         edge = header_edges[position] if position < len(header_edges) else None
-        for bound, cleared in band.clears:
-            if edge is not None and edge >= bound:
+        for kind, threshold, cleared in band.clears:
+            if (kind == "position" and position >= threshold) or (kind == "edge" and edge is not None and
+                                                                  edge >= threshold):
                 invalid |= cleared
         read = [mb_y] if mb.mb_type == MB_SKIP else prediction_rows(mb_y, vector[1], rows)
         if invalid & set(read):
@@ -468,33 +414,42 @@ def region_failures(band, mbs, header_edges, vrange, label):
     return failures
 
 
-@contextmanager
-def map_change_at(position, rows):
-    """The model's region checks with rows invalid from the position-th coded MB on.
+def outcome_differences(mine, model, label):
+    """The rules' outcome of a report against the model's LossOutcome."""
+    differences = []
+    model_cleared = tuple(range(MAP_ROWS)) if model.map_cleared else tuple(model.cleared_rows)
+    mine_cleared = tuple(range(MAP_ROWS)) if mine.clear_map else tuple(mine.cleared)
+    pairs = [("kind", mine.kind, model.kind), ("cleared rows", mine_cleared, model_cleared),
+             ("pending rows", tuple(mine.pending), tuple(model.pending_rows)),
+             ("intra request", mine.intra, model.intra_request), ("lost header", mine.lost_header, model.lost_header)]
+    for name, ours, theirs in pairs:
+        if ours != theirs:
+            differences.append(f"{label}: report {mine.report} {name}: rules {ours}, model {theirs}")
+    return differences
 
-    The model takes a report only between frames, so a report that the block applied at an idle point inside a
-    frame is given to it by counting its region checks, which it makes once per coded MB in coding order.
-    """
-    original = link.region_checks
-    calls = [0]
 
-    def checks(valid, mb_y, mv, frame_rows):
-        if calls[0] >= position:
-            valid = [flag and row not in rows for row, flag in enumerate(valid)]
-        calls[0] += 1
-        return original(valid, mb_y, mv, frame_rows)
+class RecoveryModel(LinkModel):
+    """The link model with reports scheduled at points of the next frame, and the left rule for its decoder."""
 
-    link.region_checks = checks
-    try:
-        yield calls
-    finally:
-        link.region_checks = original
+    def __init__(self):
+        super().__init__()
+        self.schedule = ()
+        self.left_open = None
+
+    def encode(self, test, spec, **options):
+        schedule, self.schedule = list(self.schedule), ()
+        return test.encoder.encode_frame(spec.desc(), copy.deepcopy(test.qt), spec.records, reports=schedule,
+                                         **options)
+
+    def decode(self, packets):
+        return self.decoder.decode_frame(packets, partial=True, left_open=self.left_open)
 
 
 # base test
 
 class RecoveryTest(LinkTest):
-    """Link tests with loss reports, a lossy link to a receiver and the recovery checks on every link frame."""
+    """Link tests with loss reports, a lossy link to the model's receiver and the recovery checks on every
+    link frame."""
 
     def end_of_elaboration_phase(self):
         super().end_of_elaboration_phase()
@@ -503,13 +458,13 @@ class RecoveryTest(LinkTest):
 
     def fresh_model(self):
         super().fresh_model()
-        self.link_model.decoder = Receiver()
+        self.link_model = RecoveryModel()
         self.rules = RecoveryRules()
-        self.receiver = Receiver()
-        self.receiver_planes = None
-        self.loss_counts = Counter()
+        self.receiver = link_receiver.LinkReceiver()
+        self.reception = None
         self.region_checked = 0
         self.later_pending = set()
+        self.between_events = Counter()
 
     async def start(self, quality=70, pauses="random", seed=1):
         await self.write_reg(regs.IRQ_EN, regs.EVENT_MASK)
@@ -520,8 +475,8 @@ class RecoveryTest(LinkTest):
     # events and status
 
     async def check_loss(self, label, extra=None):
-        """STATUS of the loss unit, LOSS_ERR and LOSS_INTRA with their counters against the rules, then
-        check_events for the rest with the rules' LOSS count."""
+        """STATUS of the loss unit against the rules, the rules' counts against the model's, then every event and
+        counter, with the events of the reports taken between frames."""
         status = await self.status()
         assert not status & STATUS_LOSS_BUSY, f"{label}: STATUS.LOSS_BUSY set with no report outstanding"
         assert bool(status & STATUS_LOST_HDR) == self.rules.lost_header, \
@@ -529,21 +484,13 @@ class RecoveryTest(LinkTest):
         assert bool(status & regs.STATUS_INTRA_REQ) == self.rules.intra_request, \
             f"{label}: STATUS.INTRA_REQ {int(bool(status & regs.STATUS_INTRA_REQ))}, expected " \
             f"{int(self.rules.intra_request)}"
-        event = await self.read_reg(regs.EVENT)
-        mask = 0
-        for name in ("LOSS_ERR", "LOSS_INTRA"):
-            count = self.rules.counts[name] - self.loss_counts[name]
-            bit = event >> LOSS_EVENTS[name] & 1
-            assert bit == int(bool(count)), f"{label}: EVENT.{name} {bit}, {count} expected"
-            counter = await self.read_reg(regs.CNT_BASE + 4 * LOSS_EVENTS[name])
-            assert counter == count, f"{label}: CNT_{name} {counter}, expected {count}"
-            await self.write_reg(regs.CNT_BASE + 4 * LOSS_EVENTS[name], 0)
-            mask |= 1 << LOSS_EVENTS[name]
-        if event & mask:
-            await self.write_reg(regs.EVENT, event & mask)
-        losses = self.rules.counts["LOSS"] - self.loss_counts["LOSS"]
-        self.loss_counts = Counter(self.rules.counts)
-        await self.check_events(extra={"LOSS": losses, **(extra or {})})
+        model_counts = {name: self.encoder.recovery.counts[name] for name in LOSS_EVENTS}
+        rule_counts = {name: self.rules.counts[name] for name in LOSS_EVENTS}
+        assert model_counts == rule_counts, f"{label}: report counts of the rules {rule_counts}, model {model_counts}"
+        events = Counter(self.between_events)
+        events.update(extra or {})
+        self.between_events = Counter()
+        await self.check_events(extra=dict(events))
 
     async def wait_loss_idle(self, label, limit=4000):
         start = cycles_now()
@@ -562,71 +509,93 @@ class RecoveryTest(LinkTest):
         for report in reports:
             await RisingEdge(self.dut.clk)
             await self.port.send(report)
-            outcome = self.rules.place(report)
-            self.model_report(outcome)
-            outcomes.append(outcome)
+            outcomes.append(self.take_between(report, label))
         await self.wait_loss_idle(label)
         return outcomes
 
-    def model_report(self, outcome, inside=False):
-        """The model's state after a report: pending rows, the intra request and the next header's lengths.
+    def take_between(self, report, label):
+        """One report taken between frames, by the rules and by the model, which must agree."""
+        mine = self.rules.place(report)
+        model = self.encoder.loss_report(report)
+        differences = outcome_differences(mine, model, label)
+        assert not differences, "; ".join(differences)
+        self.between_events.update(model.events)
+        if mine.intra:
+            self.intra_pending = True
+        self.map_pending.update(mine.pending)
+        return mine
 
-        Rows made pending inside a frame reach the testbench's own map only after that frame is checked.
-        """
-        if outcome.intra:
-            self.encoder.intra_request = True
-            if not inside:
-                self.intra_pending = True
-        if outcome.lost_header:
-            self.encoder.link_header_carried = False
-        link.mark_rows(self.encoder, outcome.pending)
-        if inside:
-            self.later_pending.update(outcome.pending)
-        else:
-            self.map_pending.update(outcome.pending)
-
-    def receiver_reports(self, frame, lost):
-        """The reports a receiver sends for the packets it lost of one frame."""
-        return [header_report(frame) if index == 0 else slice_report(frame, index - 1) for index in sorted(lost)]
+    def compare_scheduled(self, result, taken, label):
+        """The outcomes of the reports that the model took with a frame against the rules'."""
+        model = [outcome for _, outcome in result.loss_outcomes]
+        assert len(model) == len(taken), f"{label}: the model took {len(model)} reports, the rules {len(taken)}"
+        differences = []
+        for mine, theirs in zip(taken, model):
+            differences += outcome_differences(mine, theirs, label)
+        assert not differences, "; ".join(differences)
 
     # frames
 
-    def frame_started(self, spec, result):
-        """The rules at the frame's start, after the model's verdict; the FrameBand of an accepted link frame."""
+    def frame_started(self, spec, result, schedule=(), timing=None):
+        """The rules at the frame's start and at the points of its scheduled reports; the FrameBand.
+
+        timing maps the index of a scheduled report to ("edge", e) where the bound, not an idle point, says
+        which MBs see it.
+        """
+        timing = timing or {}
+        taken = []
+        for index, (point, report) in enumerate(schedule):
+            if point == "start":
+                taken.append(self.rules.place(report))
         if spec.mode != regs.MODE_LINK or result.rejected:
             self.rules.start_other()
-            return None
-        band = self.rules.start_link(spec.width, spec.height, spec.rows_per_slice, spec.vrange[1], spec.refresh)
-        assert band.frame == result.frame_num, f"frame numbers differ: rules {band.frame}, model {result.frame_num}"
-        assert band.intra == result.intra_frame, \
-            f"frame {band.frame}: the rules code an intra frame: {band.intra}, the model: {result.intra_frame}"
-        self.link_model.decoder.blocked = band.left_blocked()
+            band = None
+        else:
+            band = self.rules.start_link(spec.width, spec.height, spec.rows_per_slice, spec.vrange[1], spec.refresh)
+            assert band.frame == result.frame_num, f"frame numbers differ: rules {band.frame}, model {result.frame_num}"
+            assert band.intra == result.intra_frame, \
+                f"frame {band.frame}: the rules code an intra frame: {band.intra}, the model {result.intra_frame}"
+            assert band.left_open() == list(result.left_open), \
+                f"frame {band.frame}: left availability of the rules {band.left_open()}, model {result.left_open}"
+            self.link_model.left_open = list(result.left_open)
+        order = sorted((index for index, (point, _) in enumerate(schedule) if point != "start"),
+                       key=lambda index: (self.point_rank(schedule[index][0]), index))
+        for index in order:
+            point, report = schedule[index]
+            after = timing.get(index)
+            if after is None and isinstance(point, int):
+                after = ("position", point)
+            elif after is None:
+                after = ("position", 0 if point == "verdict" else 1 << 20)
+            taken.append(self.rules.place(report, after))
+        self.compare_scheduled(result, taken, f"frame {result.frame_num}")
         return band
 
-    async def recovery_frame(self, spec, label, lost=(), mid=None, exact=True):
+    @staticmethod
+    def point_rank(point):
+        return 0 if point == "verdict" else float("inf") if point == "end" else point
+
+    async def recovery_frame(self, spec, label, drops=(), mid=None, exact=True):
         """One link frame through the block, the lossy link and the receiver, with every recovery check.
 
-        lost lists the packets that the link drops (0 the frame header, s + 1 slice s). mid = (position, reports)
-        sends the reports at an idle point once position MBs are decided: the record input is held, the reports
-        go out once the frame store has taken the bursts of those MBs and the pipeline has drained, and the rest
-        of the records follow once STATUS.LOSS_BUSY reads 0. With exact clear the packets are checked by their
+        drops names the packets that the link loses ("header" or slice indices). mid = (position, reports) sends
+        reports at an idle point once position MBs are decided: the record input is held, the reports go out once
+        the frame store has taken the bursts of those MBs and the pipeline has drained, and the rest of the
+        records follow once STATUS.LOSS_BUSY reads 0. With exact clear the packets are checked by their
         invariants and not against the model's bytes.
         """
         await self.program_link(spec)
         await self.check_ref_buf(label)
         first_header = len(self.header_log.headers)
         position, reports = mid if mid is not None else (0, ())
-        cleared = self.preview_cleared(spec, reports) if reports else set()
-        if cleared and exact:
-            with map_change_at(position, cleared):
-                plan = self.plan_frame(spec, label, None)
-        else:
-            plan = self.plan_frame(spec, label, None)
+        schedule = [(position, report) for report in reports]
+        self.link_model.schedule = schedule
+        plan = self.plan_frame(spec, label, None)
         if not exact and not plan.result.rejected:
             for _ in plan.result.packets:
                 self.scoreboard.expected.pop()
             plan.deferred = self.scoreboard.defer(len(plan.result.packets), label)
-        band = self.frame_started(spec, plan.result)
+        band = self.frame_started(spec, plan.result, schedule)
 
         if mid is None:
             self.rec.send_beats(records.beat_stream(spec.records))
@@ -639,56 +608,46 @@ class RecoveryTest(LinkTest):
             await ClockCycles(self.dut.clk, 200)
             for report in reports:
                 await RisingEdge(self.dut.clk)
-                edge = await self.port.send(report)
-                outcome = self.rules.place(report, edge - REPORT_BOUND)
-                self.model_report(outcome, inside=True)
+                await self.port.send(report)
             await self.wait_loss_idle(label)
             self.rec.send_beats(records.beat_stream(spec.records[position:]))
         await self.finish_link(plan.result, plan.first, label)
         status = await self.status()
         if not exact:
-            return await self.close_loose(plan, status, band, first_header, lost, label)
+            return await self.close_loose(plan, status, band, first_header, drops, label)
         outcome = await self.close_frame(plan, status)
         if band is not None:
-            self.after_frame(spec, plan, band, first_header, lost, label)
+            self.after_frame(spec, plan, band, first_header, drops, label)
         return outcome
-
-    def preview_cleared(self, spec, reports):
-        """Rows that reports will clear in the live map of the frame about to start."""
-        trial = copy.deepcopy(self.rules)
-        trial.start_link(spec.width, spec.height, spec.rows_per_slice, spec.vrange[1], spec.refresh)
-        rows = set()
-        for report in reports:
-            outcome = trial.place(report)
-            assert not outcome.lost_header, "a lost-header report inside a frame needs the model's set switch"
-            rows |= set(range(MAP_ROWS)) if outcome.clear_map else set(outcome.cleared)
-        return rows
 
     async def close_frame(self, plan, status):
         raised = False
+        inside = [outcome.pending_rows for point, outcome in plan.result.loss_outcomes if point not in ("start",)]
+        for rows in inside:
+            self.later_pending.update(rows)
         if status is not None:
             label = plan.label
             assert not status & STATUS_LOSS_BUSY, f"{label}: STATUS.LOSS_BUSY set after the frame"
-            assert bool(status & STATUS_LOST_HDR) == self.rules.lost_header, \
-                f"{label}: STATUS.LOST_HDR {int(bool(status & STATUS_LOST_HDR))}, expected {int(self.rules.lost_header)}"
-            raised = self.rules.intra_request and not plan.result.rejected
+            raised = self.encoder.intra_request and not plan.result.rejected
             if raised:
+                # a report taken with the frame raised the request for the next one
                 assert status & regs.STATUS_INTRA_REQ, f"{label}: STATUS.INTRA_REQ clear after a report raised it"
                 status &= ~regs.STATUS_INTRA_REQ
                 self.encoder.intra_request = False
-            status &= ~(STATUS_LOST_HDR | STATUS_LOSS_BUSY)
-        outcome = await super().close_frame(plan, status)
-        if raised:
-            self.encoder.intra_request = True
+        try:
+            outcome = await super().close_frame(plan, status)
+        finally:
+            if raised:
+                self.encoder.intra_request = True
         if not plan.result.rejected:
-            self.intra_pending = self.rules.intra_request
+            self.intra_pending = self.encoder.intra_request
         self.map_pending.update(self.later_pending)
         self.later_pending = set()
-        # rows lost by write errors and slices that ended early, which the testbench saw itself
+        # rows lost by write errors and by slices that ended early, which the testbench saw itself
         self.rules.pending.update(self.map_pending)
         return outcome
 
-    async def close_loose(self, plan, status, band, first_header, lost, label):
+    async def close_loose(self, plan, status, band, first_header, drops, label):
         """A frame whose decisions depend on when the block took a report: invariants only."""
         spec, result = plan.spec, plan.result
         packets = self.bs.packets[plan.first:plan.first + len(result.packets)]
@@ -710,19 +669,24 @@ class RecoveryTest(LinkTest):
         self.scoreboard.settle(plan.deferred)
         if status is not None:
             assert not status & STATUS_LOSS_BUSY, f"{label}: STATUS.LOSS_BUSY set after the frame"
+        for name in regs.EVENT_NAMES:
+            low, high = result.event_range(name)
+            self.counts[name][0] += low
+            self.counts[name][1] += high
         self.map_start()
         self.check_regions(self.link_model.decoder, result, label)
         self.map_pending.update(self.later_pending)
         self.later_pending = set()
+        self.rules.pending.update(self.map_pending)
         self.written = plan.buffer
         self.written_layout = spec.layout
         self.last_size = (spec.width, spec.height)
-        self.intra_pending = self.rules.intra_request
+        self.intra_pending = self.encoder.intra_request
         if band is not None:
-            self.after_frame(spec, plan, band, first_header, lost, label)
+            self.after_frame(spec, plan, band, first_header, drops, label)
         return LinkOutcome(result, plan.first, plan.buffer, plan.start, cycles_now())
 
-    def after_frame(self, spec, plan, band, first_header, lost, label):
+    def after_frame(self, spec, plan, band, first_header, drops, label):
         """Region rule on the block's own packets as decoded, then the receiver behind the lossy link."""
         decoder = self.link_model.decoder
         count = len(decoder.mbs)
@@ -732,9 +696,10 @@ class RecoveryTest(LinkTest):
         self.region_checked += sum(mb is not None for mb in decoder.mbs)
         packets = [(packet.tuser, packet.data)
                    for packet in self.bs.packets[plan.first:plan.first + len(plan.result.packets)]]
-        columns, rows = spec.grid()
         try:
-            self.receiver_planes = self.receiver.receive(packets, columns, rows, lost, band.left_blocked())
+            self.reception = self.receiver.receive(plan.result.frame_num,
+                                                   link_receiver.drop_packets(packets, set(drops)),
+                                                   left_open=plan.result.left_open)
         except link_decoder.LinkError as error:
             raise AssertionError(f"{label}: the receiver refuses what the link delivered: {error}") from error
 
@@ -742,7 +707,10 @@ class RecoveryTest(LinkTest):
         """Where the receiver differs from the encoder's reconstruction in the frame store, or None."""
         columns, rows = spec.grid()
         stored = self.store.planes(self.written_layout, self.written, columns, rows)
-        return first_plane_difference(self.receiver_planes, stored)
+        seen = self.reception.reconstruction
+        if seen is None:
+            return "the receiver holds no picture"
+        return first_plane_difference(seen, stored)
 
     async def jpeg_between(self, label, adapt=0):
         """A JPEG frame between link frames: the history ages and nothing else in the rules changes."""
