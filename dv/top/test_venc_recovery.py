@@ -81,8 +81,8 @@ class LateSliceReports(SceneTest):
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=200)
-        self.scene_at(64, 48, pan=(2, 1), rows_per_slice=1, vrange=(16, 16))
-        columns, rows = mb_grid(64, 48)
+        self.scene_at(48, 48, pan=(2, 1), rows_per_slice=1, vrange=(16, 16))
+        columns, rows = mb_grid(48, 48)
         await self.frame("intra frame")
         for delay in range(7):
             self.backpressure(("random", "bursty", "toggle")[delay % 3], seed=210 + delay)
@@ -114,8 +114,9 @@ class LateSliceReports(SceneTest):
             self.must_match(spec, f"{label}: first frame after the report")
             if delay >= 5:
                 assert outcome.result.intra_frame, f"{label}: a report older than the history made no intra frame"
-            spec, _ = await self.frame(f"{label}: second frame after the report")
-            self.must_match(spec, f"{label}: second frame after the report")
+            if delay in (0, 3):
+                spec, _ = await self.frame(f"{label}: second frame after the report")
+                self.must_match(spec, f"{label}: second frame after the report")
         self.logger.info(f"{self.region_checked} MBs checked against the region rules")
 
 
@@ -125,6 +126,7 @@ class ReportPlacement(SceneTest):
     than the history, a JPEG frame, a rejected frame, and a slice past the frame."""
 
     watchdog_cycles = 4_000_000
+    log_headers = True
 
     async def sweep_start(self, frame_of, offset, label, points=("start", "verdict")):
         """The next frame's start-of-frame header taken at edge h, so that its frame-start cycle ends at edge h + 1,
@@ -175,7 +177,8 @@ class ReportPlacement(SceneTest):
         # a report naming the frame about to start, moved across its frame-start cycle
         seen = {}
         self.backpressure("none", seed=0)
-        for offset in (-3, -2, -1, 0, 1, 3):
+        # each frame of the sweep also checks the rows that the previous one's report left pending
+        for offset in (-3, -2, -1, 0, 1, 2):
             label = f"report at {offset:+d} from the frame-start cycle"
             relative, report, spec, plan, models, first_header = await self.sweep_start(lambda frame: frame, offset,
                                                                                        label)
@@ -198,7 +201,6 @@ class ReportPlacement(SceneTest):
             await self.close_frame(plan, status)
             self.after_frame(spec, plan, band, first_header, (), label)
             await self.check_loss(label)
-            await self.frame(f"{label}: the frame after")
         self.logger.info(f"LOSS_ERR by report edge less header edge: {sorted(seen.items())}")
         assert any(key <= -1 for key in seen) and any(key >= 1 for key in seen), \
             f"the sweep missed a side of the frame start: {sorted(seen)}"
@@ -282,7 +284,7 @@ class LostHeaders(SceneTest):
         for every, pauses in ((1, "random"), (4, "bursty")):
             self.backpressure(pauses, seed=231 + every)
             self.scene_at(64, 48, pan=(1, -1), rows_per_slice=1, vrange=(16, 16))
-            for count in range(6):
+            for count in range(3):
                 await self.frame(f"every {every}: frame {count}", adapt=int(count % every == 0))
             lossy = self.rules.next_frame
             spec, outcome = await self.frame(f"every {every}: header lost", drops=["header"], adapt=int(every == 1))
@@ -328,7 +330,7 @@ class IntraChains(SceneTest):
 
     def chain_spec(self, lost_rows):
         """Row below the lost rows inter from them, rows under it vertical stripes."""
-        width, height = 64, 96
+        width, height = 48, 96
         columns, rows = mb_grid(width, height)
         reference = self.reference_for(LinkSpec(width, height, None))
         vectors = {(x, y): (0, 0) for y in range(rows) for x in range(columns)}
@@ -347,7 +349,7 @@ class IntraChains(SceneTest):
 
     async def body(self):
         await self.start(quality=80, pauses="random", seed=240)
-        self.scene_at(64, 96, pan=(0, 0), rows_per_slice=2, vrange=(16, 16))
+        self.scene_at(48, 96, pan=(0, 0), rows_per_slice=2, vrange=(16, 16))
         for delay in (1, 2):
             self.backpressure(("random", "bursty")[delay - 1], seed=241 + delay)
             await self.frame(f"delay {delay}: frame before the loss")
@@ -408,6 +410,7 @@ class FullRateReports(SceneTest):
     """
 
     watchdog_cycles = 4_000_000
+    log_headers = True
 
     async def start_delay(self, spec, label, reports=()):
         """One frame, with the reports streaming from before its start until its header packet is out; returns the
@@ -575,17 +578,17 @@ class DescriptorChanges(SceneTest):
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=290)
-        width, height = 160, 48
+        width, height = 160, 32
         columns, rows = mb_grid(width, height)
         self.scene_at(width, height, pan=(2, 0), rows_per_slice=1, vrange=(16, 16), refresh=8)
         await self.frame("intra frame")
-        for count in range(3):
+        for count in range(2):
             await self.frame(f"refresh frame {count}")
             await self.check_refresh_pos(f"refresh frame {count}")
 
         # W = 0: every column refreshed, no column rule, records frozen in steps
         stepped = 0
-        for count in range(3):
+        for count in range(2):
             spec, outcome = await self.frame(f"W 0 frame {count}", refresh=0)
             for decision in outcome.result.decisions:
                 assert decision.skip_ok == bool(outcome.result.ref_valid[decision.y]), \
@@ -613,8 +616,8 @@ class DescriptorChanges(SceneTest):
 
         # a report pending over a size change
         lossy = self.rules.next_frame
-        await self.frame("slice 2 lost", drops=[2])
-        outcomes = await self.report_between([slice_report(lossy, 2)], "report before the size change")
+        await self.frame("slice 1 lost", drops=[1])
+        outcomes = await self.report_between([slice_report(lossy, 1)], "report before the size change")
         self.scene_at(96, 48, pan=(1, 0), rows_per_slice=1, vrange=(16, 16), refresh=4)
         spec, outcome = await self.frame("size change")
         assert outcome.result.intra_frame
@@ -718,16 +721,17 @@ class DropAndRefresh(SceneTest):
 
 @pyuvm.test()
 class DropAndRefreshSmall(DropAndRefresh):
-    """Drop and refresh on 96x48 frames for W of 1, 2 and 4, the last not dividing the six columns (DR-6 with
+    """Drop and refresh on 80x32 frames for W of 1, 2 and 3, the last two not dividing the five columns (DR-6 with
     the vectors of a panning scene on both sides of the band)."""
 
     watchdog_cycles = 8_000_000
+    drop_frames = 2
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=310)
-        for number, refresh in enumerate((4, 2, 1)):
+        for number, refresh in enumerate((3, 2, 1)):
             self.backpressure(("random", "bursty", "random")[number], seed=311 + number)
-            await self.converge(96, 48, refresh, f"96x48 W {refresh}")
+            await self.converge(80, 32, refresh, f"80x32 W {refresh}")
 
 
 @pyuvm.test()

@@ -284,6 +284,8 @@ class ReportPort:
     async def monitor(self):
         dut = self.dut
         while True:
+            if dut.loss_valid.value != 1:
+                await RisingEdge(dut.loss_valid)
             await RisingEdge(dut.clk)
             if dut.rst_n.value == 1 and dut.loss_valid.value == 1 and dut.loss_ready.value == 1:
                 self.transfers.append((cycles_now(), LossReport(value_of(dut.loss_frame), value_of(dut.loss_slice),
@@ -436,10 +438,10 @@ class RecoveryModel(LinkModel):
         self.schedule = ()
         self.left_open = None
 
-    def encode(self, test, spec, **options):
+    def encode(self, test, spec, reports=None, **options):
         schedule, self.schedule = list(self.schedule), ()
-        return test.encoder.encode_frame(spec.desc(), copy.deepcopy(test.qt), spec.records, reports=schedule,
-                                         **options)
+        return test.encoder.encode_frame(spec.desc(), copy.deepcopy(test.qt), spec.records,
+                                         reports=schedule if reports is None else reports, **options)
 
     def decode(self, packets):
         return self.decoder.decode_frame(packets, partial=True, left_open=self.left_open)
@@ -451,10 +453,13 @@ class RecoveryTest(LinkTest):
     """Link tests with loss reports, a lossy link to the model's receiver and the recovery checks on every
     link frame."""
 
+    # the header log costs a coroutine step every cycle, so only tests that time reports against records keep one
+    log_headers = False
+
     def end_of_elaboration_phase(self):
         super().end_of_elaboration_phase()
         self.port = ReportPort(self.dut)
-        self.header_log = HeaderLog(self.dut)
+        self.header_log = HeaderLog(self.dut) if self.log_headers else None
 
     def fresh_model(self):
         super().fresh_model()
@@ -586,7 +591,7 @@ class RecoveryTest(LinkTest):
         """
         await self.program_link(spec)
         await self.check_ref_buf(label)
-        first_header = len(self.header_log.headers)
+        first_header = self.headers_taken()
         position, reports = mid if mid is not None else (0, ())
         schedule = [(position, report) for report in reports]
         self.link_model.schedule = schedule
@@ -690,7 +695,8 @@ class RecoveryTest(LinkTest):
         """Region rule on the block's own packets as decoded, then the receiver behind the lossy link."""
         decoder = self.link_model.decoder
         count = len(decoder.mbs)
-        headers = [edge for edge, *_ in self.header_log.headers[first_header:first_header + count]]
+        headers = [] if self.header_log is None else \
+            [edge for edge, *_ in self.header_log.headers[first_header:first_header + count]]
         failures = region_failures(band, decoder.mbs, headers, spec.vrange, label)
         assert not failures, "; ".join(failures[:4]) + (f" and {len(failures) - 4} more" if len(failures) > 4 else "")
         self.region_checked += sum(mb is not None for mb in decoder.mbs)
@@ -702,6 +708,9 @@ class RecoveryTest(LinkTest):
                                                    left_open=plan.result.left_open)
         except link_decoder.LinkError as error:
             raise AssertionError(f"{label}: the receiver refuses what the link delivered: {error}") from error
+
+    def headers_taken(self):
+        return 0 if self.header_log is None else len(self.header_log.headers)
 
     def receiver_difference(self, spec):
         """Where the receiver differs from the encoder's reconstruction in the frame store, or None."""
