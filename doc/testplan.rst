@@ -66,12 +66,18 @@ Suites
    * - top_link_err
      - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader, HeaderOnlyInEndedSlice, ResetMidLinkTraffic
      - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, a parity error while the frame header reads the code lengths, header-only records among the rest of an ended slice, at the first MB of the next slice and as the last record of the frame, and resets with AW, W or B pending while records are accepted and the output is held, with the first transfer on every port after each reset
+   * - top_recovery
+     - LateSliceReports, ReportPlacement, LostHeaders, IntraChains, LastSliceNextFrame, FullRateReports, ReportsBeforeIntra, HeaderDuringJpeg, DescriptorChanges, ResetMidRecovery, DropAndRefreshSmall, BandVectors
+     - slice losses reported 0 to 6 frames late, between frames and at idle points inside a frame, reports swept across the frame-start cycle and naming future, JPEG, rejected and too old frames and slices past the frame, lost headers with adaptation every frame and every fourth frame and a header report inside a frame with the default-set slices after it (DR-7), intra chains below a lost slice (DR-10), last-slice losses reported at three points of the next frame (RR-1), reports at full rate across frame starts against the start delay without reports (RR-5), reports on frames before an intra frame and before a size change (RR-4), a lost-header report during a JPEG frame (RR-2), rows per slice, vertical range and W changed between frames with W from 8 to 0 and back (RR-3), a reset while reports stream and a report in the first cycle after it, drop and refresh for W of 1, 2 and 3 on five columns, and vectors on both sides of the band and past the frame edge (DR-6)
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
    * - top_link_full_frame
      - FullFrameLinkPair
      - an intra and a predicted 1920x1080 link frame with adaptation, checked like every link frame, and the average cycles per MB including the table build against 450 (DR-12), under ``make test-long`` outside CI
+   * - top_recovery_full_frame
+     - DropAndRefresh1080
+     - drop and refresh on 1920x1080 frames in four-row slices for W of 16 and 24, under ``make test-long`` outside CI
    * - huff_sets_long
      - test_hist_saturation
      - a luma DC count taken to 2^24 - 1 and past it by real events alone, under ``make test-long`` outside CI
@@ -142,23 +148,15 @@ Formal and coverage
 Link-mode rules without a top-level test
 ----------------------------------------
 
-These rules of the specification are built and have no test at the ports: the reference map at 136 MB rows, which the region proof covers, SLICE.ROWS above the MB rows of a frame at the admission limit, LAMBDA near 65535, the guard state of a slice that follows an early end under a tight budget, a fallback chosen by cost while the guard allowed intra, and loss reports during link frames. The wrap of the table-set identifier runs in huff_sets only.
+These rules of the specification are built and have no test at the ports: the reference map at 136 MB rows, which the region proof covers, SLICE.ROWS above the MB rows of a frame at the admission limit, LAMBDA near 65535, the guard state of a slice that follows an early end under a tight budget, and a fallback chosen by cost while the guard allowed intra. The wrap of the table-set identifier runs in huff_sets only.
 
-Planned for recovery and link-mode errors
------------------------------------------
+Recovery
+--------
 
-These tests belong to functions that are not built yet. Each case is fixed in the specification, section "Link mode", or in the design review.
+The recovery tests in top_recovery check every link frame as above and add the following. The link between the bitstream output and a receiver, the model's LinkReceiver, loses chosen slice and header packets, and the receiver conceals a lost slice with the co-located MBs of its reference. The refresh band is not in the stream, so the receiver takes the left availability of each column from the model. Where a test requires it, the receiver's picture must equal the frame store's from the first frame that starts after a report, or within ceil(columns / W) + 1 frames of the last unreported drop.
 
-.. list-table::
-   :header-rows: 1
+Each report goes through the testbench's own implementation of the rules of the specification, section "Recovery" (history, placement, widening, lost-header rule, map and refresh records), and through the model, and the two outcomes must agree. The model takes each report at the point where the block took it: between frames, or at an idle point inside a frame, where the record input is held until the pipeline has drained and the rest of the frame follows once STATUS.LOSS_BUSY reads 0. Frames are then compared byte for byte. STATUS.LOST_HDR, STATUS.INTRA_REQ, STATUS.LOSS_BUSY, REFRESH_POS, LOSS, LOSS_ERR, LOSS_INTRA and their counters are checked against both.
 
-   * - case
-     - test
-   * - DR-6, DR-10
-     - drop-and-refresh runs with vectors next to the band and reports one and two frames late, convergence within ceil(columns / W) + 1 frames
-   * - DR-7
-     - lost-header reports with adaptation every frame and every fourth frame
-   * - R2-2, recovery part
-     - a rejected link frame leaves pending rows and the refresh band unchanged
-   * - R2-4
-     - loss reports across a change of rows per slice and of vertical range map to the lost frame's rows
+Every MB of every link frame, as the model decoder reads it from the block's own packets, is checked against the rules: no skip or inter MB reads a row that is invalid in the map at the frame start, or that a report cleared before the MB's decision, no skip or inter MB reads a column whose reference record is older than its own column's current record, no intra luma block uses the left samples that the left rule withholds, and no inter vector exceeds VRANGE. A report whose placement depends on pipeline timing is checked this way only for the MBs that the bound of section "Report queue and timing" covers.
+
+A report completing in the cycle in which a start-of-frame header is taken, with the block idle, is accepted on either side of the frame start, and the test reads which side from EVENT.LOSS_ERR. The specification does not say which it is.

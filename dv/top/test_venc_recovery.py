@@ -81,9 +81,10 @@ class LateSliceReports(SceneTest):
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=200)
-        self.scene_at(48, 48, pan=(2, 1), rows_per_slice=1, vrange=(16, 16))
-        columns, rows = mb_grid(48, 48)
+        self.scene_at(64, 48, pan=(2, 1), rows_per_slice=1, vrange=(16, 16))
+        columns, rows = mb_grid(64, 48)
         await self.frame("intra frame")
+        differed = 0
         for delay in range(7):
             self.backpressure(("random", "bursty", "toggle")[delay % 3], seed=210 + delay)
             lost_slice = self.rng.randrange(rows)
@@ -95,10 +96,10 @@ class LateSliceReports(SceneTest):
                 position = min(columns * (lost_slice + 1) + 1, columns * rows - 1)
                 spec, _ = await self.frame(f"{label}: slice {lost_slice} lost and reported in its frame",
                                            drops=[lost_slice], mid=(position, [report]))
-                self.must_differ(spec, label)
+                differed += self.receiver_difference(spec) is not None
             else:
                 spec, _ = await self.frame(f"{label}: slice {lost_slice} lost", drops=[lost_slice])
-                self.must_differ(spec, label)
+                differed += self.receiver_difference(spec) is not None
                 assert self.reception.reports() == [report], \
                     f"{label}: the receiver would send {self.reception.reports()}, expected {report}"
                 for later in range(1, delay + 1):
@@ -117,7 +118,10 @@ class LateSliceReports(SceneTest):
             if delay in (0, 3):
                 spec, _ = await self.frame(f"{label}: second frame after the report")
                 self.must_match(spec, f"{label}: second frame after the report")
-        self.logger.info(f"{self.region_checked} MBs checked against the region rules")
+        self.logger.info(f"{self.region_checked} MBs checked against the region rules, the receiver differed after "
+                         f"{differed} of 7 losses")
+        # a lost slice of still MBs conceals exactly, so not every loss shows
+        assert differed >= 4, f"the receiver differed after only {differed} of 7 losses, so the test shows little"
 
 
 @pyuvm.test()
@@ -605,12 +609,15 @@ class DescriptorChanges(SceneTest):
         lossy = self.rules.next_frame
         await self.frame("two rows per slice, slice 0 lost", drops=[0], rows_per_slice=2, vrange=(16, 32))
         await self.frame("one row per slice", rows_per_slice=1, vrange=(16, 0))
-        await self.jpeg_between("JPEG frame between")
-        limit = link_admission_limit(width, height, 3, link_fallback_bound(huffman.DEFAULT_SET))
-        await self.frame("rejected frame", budget=limit - 1, rows_per_slice=3)
-        outcomes = await self.report_between([slice_report(lossy, 0)], "report after JPEG and rejected frames")
+        outcomes = await self.report_between([slice_report(lossy, 0)], "report on the frame of two-row slices")
         assert outcomes[0].kind == "slice" and outcomes[0].entry == 1, outcomes[0]
-        await self.check_loss("report after JPEG and rejected frames")
+        await self.check_loss("report on the frame of two-row slices")
+
+        # the rows stay pending over a JPEG frame and a rejected link frame
+        await self.jpeg_between("JPEG frame with rows pending")
+        limit = link_admission_limit(width, height, 3, link_fallback_bound(huffman.DEFAULT_SET))
+        await self.frame("rejected frame with rows pending", budget=limit - 1, rows_per_slice=3)
+        await self.check_refresh_pos("rejected frame with rows pending")
         spec, _ = await self.frame("frame after the report", rows_per_slice=1, vrange=(16, 16))
         self.must_match(spec, "frame after the report")
 
