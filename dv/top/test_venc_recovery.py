@@ -12,6 +12,7 @@ from venc_agents import cycles_now
 from venc_env import FrameSpec, regs
 from venc_link import (
     RESP_SLVERR,
+    prediction_rows,
     LinkScene,
     LinkSpec,
     layout_for,
@@ -758,7 +759,6 @@ class BandVectors(SceneTest):
                          write_errors={(0, 2, "luma"): RESP_SLVERR})
         forbidden = 0
         for count in range(4):
-            band = self.rules.r_cur
             vectors = {}
             for y in range(rows):
                 for x in range(columns):
@@ -776,8 +776,9 @@ class BandVectors(SceneTest):
                 x = decision.x
                 read = prediction_columns(x, decision.mv[0], columns)
                 allowed = all(no_older(frame_band.r_ref[column], frame_band.r_cur[x]) for column in read)
-                if not allowed and decision.inter_ok:
-                    assert link.MB_INTER not in decision.costs, \
+                rows_ok = all(outcome.result.ref_valid[row] for row in prediction_rows(decision.y, decision.mv[1], rows))
+                if not allowed and rows_ok:
+                    assert link.MB_INTER not in decision.costs and not decision.inter_ok, \
                         f"vector frame {count}: MB ({x}, {decision.y}) may be inter reading columns {read}"
                     forbidden += 1
         assert forbidden, "no MB had a vector into a column that the column rule forbids"
