@@ -40,8 +40,9 @@ SKIP, INTER, INTRA = link.MB_SKIP, link.MB_INTER, link.MB_INTRA
 class SceneTest(RecoveryTest):
     """A moving scene of one size, frames built from the reference that the block wrote."""
 
-    def scene_at(self, width, height, pan=(2, 1), fresh=1, **fields):
-        self.scene = LinkScene(width, height, self.np_rng, pan=pan, fresh=fresh)
+    def scene_at(self, width, height, pan=(2, 1), fresh=1, roles=None, **fields):
+        extra = {} if roles is None else {"roles": roles}
+        self.scene = LinkScene(width, height, self.np_rng, pan=pan, fresh=fresh, **extra)
         self.layout = layout_for(*mb_grid(width, height), self.rng)
         self.fields = dict(fields)
         self.number = 0
@@ -82,8 +83,9 @@ class LateSliceReports(SceneTest):
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=200)
-        self.scene_at(64, 48, pan=(2, 1), rows_per_slice=1, vrange=(16, 16))
-        columns, rows = mb_grid(64, 48)
+        # every MB moves, so a lost slice shows at the receiver
+        self.scene_at(48, 32, pan=(2, 1), roles=("pan",), rows_per_slice=1, vrange=(16, 16))
+        columns, rows = mb_grid(48, 32)
         await self.frame("intra frame")
         differed = 0
         for delay in range(7):
@@ -174,8 +176,8 @@ class ReportPlacement(SceneTest):
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=220)
-        self.scene_at(64, 48, pan=(1, 1), rows_per_slice=1, vrange=(16, 16))
-        columns, rows = mb_grid(64, 48)
+        self.scene_at(48, 48, pan=(1, 1), rows_per_slice=1, vrange=(16, 16))
+        columns, rows = mb_grid(48, 48)
         await self.frame("intra frame")
         await self.frame("predicted frame")
 
@@ -243,7 +245,7 @@ class ReportPlacement(SceneTest):
 
         await self.jpeg_between("JPEG frame")
         jpeg_number = self.rules.frame_num
-        limit = link_admission_limit(64, 48, 1, link_fallback_bound(huffman.DEFAULT_SET))
+        limit = link_admission_limit(48, 48, 1, link_fallback_bound(huffman.DEFAULT_SET))
         await self.frame("rejected link frame", budget=limit - 1)
         rejected_number = self.rules.frame_num
         await self.frame("frame after the rejection")
@@ -288,7 +290,7 @@ class LostHeaders(SceneTest):
         await self.start(quality=75, pauses="random", seed=230)
         for every, pauses in ((1, "random"), (4, "bursty")):
             self.backpressure(pauses, seed=231 + every)
-            self.scene_at(64, 48, pan=(1, -1), rows_per_slice=1, vrange=(16, 16))
+            self.scene_at(48, 48, pan=(1, -1), roles=("pan",), rows_per_slice=1, vrange=(16, 16))
             for count in range(3):
                 await self.frame(f"every {every}: frame {count}", adapt=int(count % every == 0))
             lossy = self.rules.next_frame
@@ -307,7 +309,7 @@ class LostHeaders(SceneTest):
             self.must_match(spec, f"every {every}: second frame after the report")
 
         # a header report at an idle point inside a frame: the slices started after it use the default set
-        columns, rows = mb_grid(64, 48)
+        columns, rows = mb_grid(48, 48)
         lossy = self.rules.next_frame
         await self.frame("frame on a new set, its header lost", drops=["header"], adapt=1)
         frame_set = self.encoder.set_id
