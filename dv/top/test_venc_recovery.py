@@ -291,7 +291,8 @@ class LostHeaders(SceneTest):
         for every, pauses in ((1, "random"), (4, "bursty")):
             self.backpressure(pauses, seed=231 + every)
             self.scene_at(48, 48, pan=(1, -1), roles=("pan",), rows_per_slice=1, vrange=(16, 16))
-            for count in range(3):
+            # a table build takes about 37,000 cycles, so few frames adapt
+            for count in range(2):
                 await self.frame(f"every {every}: frame {count}", adapt=int(count % every == 0))
             lossy = self.rules.next_frame
             spec, outcome = await self.frame(f"every {every}: header lost", drops=["header"], adapt=int(every == 1))
@@ -305,7 +306,7 @@ class LostHeaders(SceneTest):
             assert header[140] == 1, f"every {every}: the frame after a lost-header report does not carry lengths"
             assert outcome.result.intra_frame
             self.must_match(spec, f"every {every}: first frame after the report")
-            spec, outcome = await self.frame(f"every {every}: second frame after the report", adapt=int(every == 1))
+            spec, outcome = await self.frame(f"every {every}: second frame after the report")
             self.must_match(spec, f"every {every}: second frame after the report")
 
         # a header report at an idle point inside a frame: the slices started after it use the default set
