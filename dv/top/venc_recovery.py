@@ -513,8 +513,9 @@ class RecoveryTest(LinkTest):
         outcomes = []
         for report in reports:
             await RisingEdge(self.dut.clk)
-            await self.port.send(report)
+            edge = await self.port.send(report)
             outcomes.append(self.take_between(report, label))
+            self.logger.info(f"{label}: report {report} taken at cycle {edge} between frames: {outcomes[-1].kind}")
         await self.wait_loss_idle(label)
         return outcomes
 
@@ -601,6 +602,7 @@ class RecoveryTest(LinkTest):
                 self.scoreboard.expected.pop()
             plan.deferred = self.scoreboard.defer(len(plan.result.packets), label)
         band = self.frame_started(spec, plan.result, schedule)
+        self.logger.info(f"{label}: frame {plan.result.frame_num}, starting at cycle {cycles_now()}")
 
         if mid is None:
             self.rec.send_beats(records.beat_stream(spec.records))
@@ -613,7 +615,8 @@ class RecoveryTest(LinkTest):
             await ClockCycles(self.dut.clk, 200)
             for report in reports:
                 await RisingEdge(self.dut.clk)
-                await self.port.send(report)
+                edge = await self.port.send(report)
+                self.logger.info(f"{label}: report {report} taken at cycle {edge} before MB {position}")
             await self.wait_loss_idle(label)
             self.rec.send_beats(records.beat_stream(spec.records[position:]))
         await self.finish_link(plan.result, plan.first, label)
