@@ -6,7 +6,7 @@ import math
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from venc_agents import cycles_now
 from venc_env import FrameSpec, regs
