@@ -61,14 +61,11 @@ STATUS_REF_BUF = 1 << 6
 STATUS_INTRA_REQ = 1 << 7
 STATUS_LOST_HDR = 1 << 8
 STATUS_LOSS_BUSY = 1 << 9
+REFRESH_POS_BAND = 1 << 8
 CUR_SET_DEFAULT = 0
 CUR_SET_HALF0 = 1
 CUR_SET_HALF1 = 2
 CUR_SET_CODE = {"default": CUR_SET_DEFAULT, "half0": CUR_SET_HALF0, "half1": CUR_SET_HALF1}
-
-# REFRESH_POS fields
-REFRESH_POS_FIRST_MASK = 0xFF
-REFRESH_POS_BAND = 1 << 8
 
 MODE_JPEG = 0
 MODE_LINK = 1
@@ -178,16 +175,12 @@ def status_fields(value):
     }
 
 
-def refresh_pos_fields(value):
-    return {"first": value & REFRESH_POS_FIRST_MASK, "band": bool(value & REFRESH_POS_BAND)}
-
-
 def vrange(horizontal, vertical):
     return (horizontal & 0xFF) | ((vertical & 0xFF) << 16)
 
 
 def desc_from_registers(ctrl_value, size_value, slice_value, budget_value, lambda_value=0, vrange_value=0,
-                        ref_values=(0, 0, 0, 0)):
+                        ref_values=(0, 0, 0, 0), refresh_value=0):
     """The shadowed descriptor of a frame, as Encoder.encode_frame takes it.
 
     ref_values are REF_BASE0, REF_BASE1, REF_STRIDE and REF_CHROMA.
@@ -204,6 +197,7 @@ def desc_from_registers(ctrl_value, size_value, slice_value, budget_value, lambd
         "lambda": lambda_value & 0xFFFF,
         "vrange_horizontal": vrange_value & 0xFF,
         "vrange_vertical": (vrange_value >> 16) & 0xFF,
+        "refresh": refresh_value & 0xFF,
         "ref_base0": ref_values[0] & WRITE_MASK[REF_BASE0],
         "ref_base1": ref_values[1] & WRITE_MASK[REF_BASE1],
         "ref_stride": ref_values[2] & WRITE_MASK[REF_STRIDE],
