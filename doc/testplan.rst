@@ -43,8 +43,8 @@ Suites
      - seven tests
      - header bytes per chroma format, random streams with backpressure, rates, a stuffed 0xFF before a marker, parity aborts, libjpeg-turbo decode, reset mid-frame
    * - top_regs
-     - RegisterAccess, LossReports, ReferencePortIdle, ResetFirstAccess, ResetMidTraffic, SliceLatency, Throughput
-     - registers and interrupts, the first transfer at edge 259, resets in mid-traffic, the DR-1 latency, cycles per MCU and build cycles
+     - RegisterAccess, LossReports, ReferencePortIdle, ResetFirstAccess, ResetMidTraffic, SliceLatency, Throughput, RegisterMap, EventSources, EventsMeeting, LossEvents, ResetFirstCycle
+     - registers and interrupts, the first transfer at edge 259, resets in mid-traffic, the DR-1 latency, cycles per MCU and build cycles, every word from 0x000 to 0x3FC against the register map with walking ones and zeros on every RW register, each access type, every QT entry and the access-phase cycle of every kind of APB response, each EVENT bit from a directed case with its counter, IRQ_EN and irq_o one edge later, SHORT_REC and LONG_REC one edge after the beat that shows them and REJECT and BUILD_DONE within the STATUS reads around their field's fall, SHORT_REC, LOSS and AXI_ERR at one edge with an EVENT clear or a counter write there, reads completing around a counter's change, LOSS_ERR and LOSS_INTRA from reports on a link frame, a JPEG frame, a slice past its frame and a frame not yet started, with LOSS_BUSY from the transfer edge and an EVENT clear and a counter write around the set edge of LOSS_ERR, and a reset alone in mid-traffic in each mode with an APB write, a start-of-frame header, a loss report and a write response all completing at edge 259
    * - top_frames
      - RandomFrames, MotionJpeg, BackToBack, Wide4096, StuffedStraddle, RandomBudgets, BudgetLimits, RecordErrors, CutShort, ParityError
      - every chroma format and size class, adaptation on and off, DR-2, DR-5, DR-8, DR-9, DR-11, budgets and record errors
@@ -66,18 +66,12 @@ Suites
    * - top_link_err
      - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader, HeaderOnlyInEndedSlice, ResetMidLinkTraffic
      - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, a parity error while the frame header reads the code lengths, header-only records among the rest of an ended slice, at the first MB of the next slice and as the last record of the frame, and resets with AW, W or B pending while records are accepted and the output is held, with the first transfer on every port after each reset
-   * - top_recovery
-     - LateSliceReports, ReportPlacement, LostHeaders, IntraChains, LastSliceNextFrame, FullRateReports, ReportsBeforeIntra, HeaderDuringJpeg, DescriptorChanges, ResetMidRecovery, DropAndRefreshSmall, BandVectors
-     - slice losses reported 0 to 6 frames late, between frames and at idle points inside a frame, reports swept across the frame-start cycle and naming future, JPEG, rejected and too old frames and slices past the frame, lost headers with adaptation every frame and every fourth frame and a header report inside a frame with the default-set slices after it (DR-7), intra chains below a lost slice (DR-10), last-slice losses reported at three points of the next frame (RR-1), reports at full rate across frame starts against the start delay without reports (RR-5), reports on frames before an intra frame and before a size change (RR-4), a lost-header report during a JPEG frame (RR-2), rows per slice, vertical range and W changed between frames with W from 8 to 0 and back (RR-3), a reset while reports stream and a report in the first cycle after it, drop and refresh for W of 1, 2 and 3 on five columns, and vectors on both sides of the band and past the frame edge (DR-6)
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
    * - top_link_full_frame
      - FullFrameLinkPair
      - an intra and a predicted 1920x1080 link frame with adaptation, checked like every link frame, and the average cycles per MB including the table build against 450 (DR-12), under ``make test-long`` outside CI
-   * - top_recovery_full_frame
-     - DropAndRefresh1080
-     - drop and refresh on 1920x1080 frames in four-row slices for W of 16 and 24, under ``make test-long`` outside CI
    * - huff_sets_long
      - test_hist_saturation
      - a luma DC count taken to 2^24 - 1 and past it by real events alone, under ``make test-long`` outside CI
@@ -145,6 +139,87 @@ Formal and coverage
 
 ``make formal`` runs SymbiYosys on three harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. The rate guard harness drives jv_md_guard with frames of up to three MCU columns and two MCU rows, any budget, code lengths of up to 16 bits in both table sets, and packer reports of D anywhere between the counted bits and their allowance. It checks the frame-start verdict, FB_BOUND, the lengths and fill cost handed to the bit counter and every MCU decision against a reference written from section "Rate guard" of the specification. The first frame starts in the cycle after reset. The check task allows any timing of results, reports and commits and proves to depth 40, which holds the frame-start check and the first MCU. The prove task takes every result and commit as early as the guard allows and proves to depth 48, which holds the first three MCUs of a slice, the third decided on a reported D. Both show that each decision equals the specification's, that U + c + (n - 1) F <= B holds for the chosen cost, and that B - U < n F never occurs in an admitted frame, so the fallback is never forced. The cover task reaches a rejected frame, fill, abort and fallback MCUs, a second slice, and coded and fallback MCUs from the third of a slice on within depth 48. Larger frames, MCUs past the third of a slice, a second frame after an accepted one and a reset during operation are left to simulation. The region harness proves by k-induction at depth 4 that jv_md_refmap allows skip and inter exactly when every MB row that the clamped prediction reads is valid, for up to 136 rows, any vertical vector, marks from all three sources in every cycle and resets at any time, and that the map and pending rows follow the rebuild rule of section "Reference map and region checks" of the specification. The link budget harness drives jv_md_decide with jv_md_frame for frames of up to three MB columns and three rows, both table sets free, any region-check results and candidate bit counts up to their bound, and proves by k-induction at depth 4 that every committed MB keeps U + b + (n - 1) F within BUDGET - 135, that SLICE_BITS equals U and that each slice keeps one set. Both checkers are bound into md_link and every top-level suite, so their properties also run as concurrent assertions in simulation. Each harness also runs under ``make test`` as a formal suite, with random legal inputs and its assumptions checked as assertions. ``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review, top_cover, top_link and top_link_err, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches, when an exclusion matches no point, when a line-range exclusion matches a point that ran, or when a listed suite is missing. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU grayscale frame and a link pair of 2 x 2 MBs, an intra frame and a predicted frame with skip, inter and intra MBs, must match the model, the pair with its reference writes.
 
+Protocol models
+---------------
+
+The recovery rules of the specification, section "Recovery", were model-checked in Murphi before their RTL was written. ``make model`` runs two models from dv/protocol/ with rumur, outside CI. tools/model.sh writes each checker in C, compiles it with ``cc -O2 -mcx16 -pthread`` and runs it with two threads under a limit of MODEL_TIME seconds (300 by default). The target fails when a checker finds an error or a deadlock, misses one of its covers, cannot be built or reaches the limit. Fields that a state does not use are undefined, so that equal states compare equal.
+
+The message model, recovery_messages.m, holds the encoder's recovery state: FRAME_NUM, the frame history with each entry's age and intra flag, the age of the last intra frame, the live map, the pending rows, the intra request, the lost-header rule, whether the current set is a built set and whether a link frame header has carried it, the sequence number, both refresh records of every column and the band position. A link frame start and its verdict are one step, and every link frame is accepted. The MBs are then decided one at a time in raster order, each as any candidate that the region check, the column rule and the intra frame allow: fallback, intra, skip, or inter with a vertical vector of 0, 8 or 16 samples either way and any one or two columns that a horizontal vector within 16 samples reads. Intra reads the MB above, to the left and above-left when the specification makes them available. A link drops any slice packet and any frame-header packet. The receiver conceals a lost slice with the co-located MBs of its own reference, holds the default set and the last set whose code lengths reached it, and treats a slice on another set, or of a frame whose header it lost, as lost. It reports every lost header once, and lost slices as given for each variant below. The report channel is an in-order queue of two reports, each delivered after any delay, and the encoder applies a report in one step between two MB decisions or between frames, by the tables of sections "Placing a report" and "Widening". A report whose outcome is EVENT.LOSS_ERR is an error, because the receiver of the model names only link frames that it lost.
+
+The message model runs in two variants, which tools/model.sh derives from the one file.
+
+* The taint variant reports every slice that the receiver treats as lost. It watches one reported loss at a time and marks every MB whose reconstruction may differ at the receiver because of it. It fails when a skip or inter MB decided after that report was applied reads a marked MB, and when a slice names a set that the receiver does not hold while no header report is on its way. It has one MB column and W = 0. The column rule and the left rule only take candidates and neighbours away, so without them the model reaches a superset of the marked rows, and a second column adds no row that a report must cover.
+* The convergence variant has two MB columns and W = 1, drops slice packets without reports, and raises the intra request at any time in place of reports. It fails when the receiver's reconstruction differs from the encoder's at the end of a frame that starts ceil(C / W) = 2 or more frames after the last drop, that is, after ceil(C / W) + 1 frames counting the frame of the drop.
+
+.. list-table:: Message model sizes
+   :header-rows: 1
+
+   * - parameter
+     - taint
+     - convergence
+   * - MB columns and rows
+     - 1 x 4
+     - 2 x 4
+   * - rows per slice, slices
+     - 2, 2
+     - 2, 2
+   * - VRANGE.VERTICAL
+     - 16 (1 MB row)
+     - 16 (1 MB row)
+   * - W
+     - 0
+     - 1
+   * - history entries
+     - 3
+     - 3
+   * - FRAME_NUM, sequence number
+     - 3 bits each, same comparison rules
+     - 3 bits each, same comparison rules
+   * - reports in the channel
+     - 2
+     - none
+
+With FRAME_NUM of 3 bits an age saturates at 4, and the channel delivers every report before its distance reaches 4, as the specification assumes of 2^15. Three entries keep every case of the placement tables reachable, and rows of two slices of two rows keep the extension of the widening to the end of a slice (DR-10). The covers of the taint variant reach a slice report on the current frame, one widened through two frames, one on a frame before the last intra frame, a header report on an earlier frame, reports older than the history with and without an intra frame after them, a slice on a set that the receiver lacks, slices on the default set under the lost-header rule, and skip or inter decisions while an applied report's MBs still differ.
+
+The cycle model, recovery_cycles.m, steps one clock cycle per rule. It holds the occupancy of the report queue of four, the widening with its cycle count, the frame-start condition, the frame-start cycle, the verdict, which comes 2 to 6 cycles after the frame-start cycle, and the open frame. Every widening lasts any number of cycles from 1 to 16. A report is taken in a cycle without a widening in progress, outside the frame-start cycle and its verdict window, and not while a met frame-start condition waits. The frame starts in the first cycle after its condition in which no widening is in progress. One report at a time is watched from its transfer to the edge that ends its widening. The model fails when a frame start waits for more than one widening or lets a report be taken while it waits, when a report transferred in the frame-start cycle, the verdict window or the cycle in which the condition is met is taken before the verdict, when a report transferred before that cycle with the queue empty and no widening in progress is taken after the frame start, when the widening of a report with q reports ahead of it ends after edge t + 20 (q + 1) with no frame start in between, counted from the verdict when the report arrived during a verdict window, and when more than q + 1 frame starts pass over a waiting report, which bounds the wait of every report. rumur's own check finds no deadlock. A region check reads the live map as it stands at the start of its cycle, so it sees a report from the cycle after the edge that ends the widening, as the specification states. The model holds no report contents, which the message model covers.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - model
+     - states
+     - time
+     - measured by
+   * - message model, taint variant
+     - 3,728,281
+     - 110 s
+     - ``make model``
+   * - message model, convergence variant
+     - 1,133,485
+     - 44 s
+     - ``make model``
+   * - cycle model
+     - 2,207,324
+     - 35 s
+     - ``make model``
+
+The times are wall-clock times on two threads of a shared machine and vary with its load. Each check was also seen to fail on a changed copy. The convergence variant fails with a target of ceil(C / W) frames and with the left rule removed, the taint variant fails when the widening stops at b' instead of the end of its slice, and the cycle model fails when a report may be taken while a frame start waits and with a bound of 15 (q + 1) cycles. The tightest bound that holds is 16 (q + 1).
+
+These parts of recovery are left out. JPEG and rejected frames, which only age the history and may install a set, are left out of the taint variant, because with them it does not finish in five minutes. Run by hand on four threads with them, it explored 28 million states in ten minutes without an error and without finishing, which is no result. Size changes, changes of VRANGE, SLICE.ROWS and W, parity and write errors, reset and the wrap of the table-set identifier are left out of both models. The convergence variant has no report channel and no lost headers, so the convergence target is checked for unreported slice drops only, as the requirement states it, and the lost-header rule is checked by the taint variant. Verdict windows longer than 6 cycles are left out of the cycle model, because no report is taken during a window and the bound counts from its verdict.
+
+Findings
+~~~~~~~~
+
+The cycle model found one fault. As first written, the bound counted from the transfer edge t even when the report arrived in the frame-start cycle of a frame, and no report is taken before that frame's verdict. With the verdict 6 cycles after the frame-start cycle and a widening of 16 cycles, the widening ends at edge t + 22 against a bound of t + 20. jv_md_guard gives its verdict about 25 cycles after frame_begin_i, so the design would miss the bound with any widening. The specification now counts the bound from the verdict for a report that arrives while a frame is between its frame-start cycle and its verdict. The test for it transfers a report in the frame-start cycle of a link frame, naming slice 0 of the previous link frame, presents the frame's records at once with vectors into that slice's rows, and expects every MB whose header beat is accepted at the verdict edge plus 20 or later to avoid the cleared rows, and the report to be placed with the new frame as entry 0.
+
+These decisions were made while writing the models and are in the specification or in the models:
+
+* A report transferred in the cycle in which the frame-start condition is met is taken after the frame's verdict, because the frame starts in the next cycle, and no report is taken after that cycle until the verdict. The specification said nothing of this cycle. The test transfers a report naming the last accepted link frame in the cycle in which a start-of-frame header is held with STATUS.FRAME_OPEN low, and expects it placed with the new frame as entry 0, so that it clears rows in the live map rather than marking the slice pending.
+* A receiver conceals and reports as lost a slice on a set that it does not hold. Without these reports, an intra frame that follows a lost header that carried code lengths is lost at the receiver, and the report of the lost header names a frame before the last intra frame, so it only starts the lost-header rule. The specification now states the receiver's duty. The test loses the header of a link frame that installs a new set, makes the next link frame an intra frame by a change of size, delivers the header report during that frame, and expects the model decoder to match from the frame after the intra frame once the receiver's slice reports are applied.
+* A slice takes its set and its first MB's region check at the same moment, so no report falls between the two.
+* A receiver reports a lost header once and does not report the slices of that frame.
+* The report channel holds two reports, and the encoder waits at the end of a slice whose report finds the channel full. The link drops a header only while the channel has room.
+
 Link-mode rules without a top-level test
 ----------------------------------------
 
@@ -160,3 +235,28 @@ Each report goes through the testbench's own implementation of the rules of the 
 Every MB of every link frame, as the model decoder reads it from the block's own packets, is checked against the rules: no skip or inter MB reads a row that is invalid in the map at the frame start, or that a report cleared before the MB's decision, no skip or inter MB reads a column whose reference record is older than its own column's current record, no intra luma block uses the left samples that the left rule withholds, and no inter vector exceeds VRANGE. A report whose placement depends on pipeline timing is checked this way only for the MBs that the bound of section "Report queue and timing" covers.
 
 A report completing in the cycle in which a start-of-frame header is taken, with the block idle, is accepted on either side of the frame start, and the test reads which side from EVENT.LOSS_ERR. The specification does not say which it is.
+
+Planned recovery tests
+----------------------
+
+These tests belong to functions that are not built yet. Each case is fixed in the specification, section "Link mode", or in the design review.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+   * - DR-6, DR-10
+     - drop-and-refresh runs with vectors next to the band and reports one and two frames late, convergence within ceil(columns / W) + 1 frames
+   * - DR-7
+     - lost-header reports with adaptation every frame and every fourth frame
+   * - R2-2, recovery part
+     - a rejected link frame leaves pending rows and the refresh band unchanged
+   * - R2-4
+     - loss reports across a change of rows per slice and of vertical range map to the lost frame's rows
+   * - protocol models, bound
+     - a report in the frame-start cycle is seen by every MB whose header beat is accepted 20 cycles after the verdict or later
+   * - protocol models, condition cycle
+     - a report in the cycle in which the frame-start condition is met is placed with the new frame as entry 0
+   * - protocol models, set the receiver lacks
+     - a lost header with a new set followed by an intra frame, recovered through the receiver's slice reports
