@@ -23,7 +23,7 @@ from venc_link import (
 )
 from venc_recovery import (
     REFRESH_POS,
-    REPORT_BOUND,
+    VERDICT_BOUND,
     WIDEN_CYCLES,
     RecoveryTest,
     header_report,
@@ -192,17 +192,15 @@ class ReportPlacement(SceneTest):
             await self.finish_link(plan.result, plan.first, label)
             status = await self.status()
             error = bool(await self.read_reg(regs.EVENT) & regs.event_mask("LOSS_ERR"))
+            # the header is taken in the cycle in which the frame-start condition is met, which ends at edge h
             if relative <= -1:
                 assert error, f"{label}: a report {-relative} edges before the header, taken against the history " \
                     "before the frame, must raise LOSS_ERR for a frame not yet started"
-            elif relative >= 1:
-                assert not error, f"{label}: a report in or after the frame-start cycle names the new frame and " \
-                    "must not raise LOSS_ERR"
             else:
-                self.logger.info(f"{label}: a report in the cycle that takes the start-of-frame header is taken "
-                                 f"{'before' if error else 'after'} the frame start")
+                assert not error, f"{label}: a report completing in the cycle that takes the start-of-frame header " \
+                    "or later is taken after the verdict, names the new frame and must not raise LOSS_ERR"
             seen[relative] = error
-            point = "start" if error else "verdict"
+            point = "start" if relative <= -1 else "verdict"
             self.encoder, plan.result = models[point]
             band = self.frame_started(spec, plan.result, [(point, report)])
             await self.close_frame(plan, status)
@@ -214,13 +212,14 @@ class ReportPlacement(SceneTest):
 
         # a report naming the current frame, in the frame-start cycle of the next, is taken against the new frame
         label = "report on the current frame in the frame-start cycle"
+        samples = len(self.header_log.sof_samples)
         relative, report, spec, plan, models, first_header = await self.sweep_start(
             lambda frame: frame - 1, 0, label, points=("verdict",))
         assert relative == 1, f"{label}: the report came {relative} edges after the header"
-        band = self.frame_started(spec, plan.result, [("verdict", report)],
-                                  {0: ("edge", cycles_now() + REPORT_BOUND)})
-        assert plan.result.loss_outcomes[0][1].entry == 1, plan.result.loss_outcomes
         await self.finish_link(plan.result, plan.first, label)
+        band = self.frame_started(spec, plan.result, [("verdict", report)],
+                                  {0: ("edge", self.header_log.sof_samples[samples] + VERDICT_BOUND)})
+        assert plan.result.loss_outcomes[0][1].entry == 1, plan.result.loss_outcomes
         status = await self.status()
         await self.close_frame(plan, status)
         self.after_frame(spec, plan, band, first_header, (), label)
@@ -273,6 +272,199 @@ class ReportPlacement(SceneTest):
         spec, outcome = await self.frame("frame after the header report")
         assert outcome.result.intra_frame and outcome.result.lengths_carried, \
             "after a lost current header the next frame must be intra and carry the code lengths"
+
+
+class StartCycleTest(SceneTest):
+    """A report on the last slice of the last accepted link frame, transferred at a chosen edge around the next
+    frame's start (specification, section "Recovery", subsection "Report queue and timing").
+
+    The frame's MBs in the rows below row 0 read the last row by vector or skip, and row 0 cannot reach it within
+    the vertical range, so no MB decision depends on when within the verdict window the report is taken. Taken
+    after the verdict, the report clears the last row in the live map and makes the last two rows pending. Taken
+    before the frame start, it would only make the last row pending, so the frame after tells the two sides apart.
+    """
+
+    watchdog_cycles = 3_000_000
+    log_headers = True
+    width, height = 48, 48
+
+    def toward_last_row(self):
+        columns, rows = mb_grid(self.width, self.height)
+        reference = self.reference_for(LinkSpec(self.width, self.height, None))
+        vectors = {(x, y): (0, 16 if y == rows - 2 else 0) for y in range(rows) for x in range(columns)}
+        planes = moved_source(reference, vectors, self.np_rng, noise=1)
+        spec = LinkSpec(self.width, self.height, planes, layout=self.layout, rows_per_slice=1, vrange=(16, 16),
+                        lambda_=64, vectors=vectors)
+        self.build_records(spec)
+        return spec
+
+    @staticmethod
+    def readers(result, row, rows):
+        """Skip and inter MBs of a model result that read a row."""
+        found = []
+        for decision in result.decisions:
+            if decision.mb_type == SKIP:
+                read = [decision.y]
+            elif decision.mb_type == INTER:
+                read = prediction_rows(decision.y, decision.mv[1], rows)
+            else:
+                continue
+            if row in read:
+                found.append((decision.x, decision.y))
+        return found
+
+    async def report_at(self, relative, label):
+        """The start-of-frame header taken at edge h and the report transferred at edge h + relative."""
+        dut = self.dut
+        columns, rows = mb_grid(self.width, self.height)
+        spec = self.toward_last_row()
+        await self.program_link(spec)
+        await self.check_ref_buf(label)
+        await self.rec.idle()
+        first_header = len(self.header_log.headers)
+        samples = len(self.header_log.sof_samples)
+        report = slice_report(self.rules.frame_num, rows - 1)
+
+        quiet = copy.deepcopy(self.encoder).encode_frame(spec.desc(), copy.deepcopy(self.qt), spec.records)
+        assert self.readers(quiet, rows - 1, rows), \
+            f"{label}: without the report no MB reads row {rows - 1}, so the test shows nothing"
+        before = copy.deepcopy(self.encoder)
+        before_result = before.encode_frame(spec.desc(), copy.deepcopy(self.qt), spec.records,
+                                            reports=[("start", report)])
+        later = copy.deepcopy(self.encoder).encode_frame(spec.desc(), copy.deepcopy(self.qt), spec.records,
+                                                         reports=[(1, report)])
+        self.link_model.schedule = [("verdict", report)]
+        plan = self.plan_frame(spec, label, None)
+        assert later.packets == plan.result.packets, \
+            f"{label}: the first MB's decision depends on when the report is taken"
+        assert not self.readers(plan.result, rows - 1, rows), f"{label}: the model reads the cleared row"
+
+        status = await self.status()
+        assert not status & (regs.STATUS_FRAME_OPEN | regs.STATUS_BUILD_BUSY), \
+            f"{label}: STATUS 0x{status:08x} before the header, so the header would not meet the frame-start condition"
+        stream = records.beat_stream(spec.records)
+        header_edge = cycles_now() + 12
+        loss = cocotb.start_soon(offer_loss(dut, header_edge + relative, frame=report.frame,
+                                            slice_index=report.slice_index))
+        accepted = await offer_record_beat(dut, header_edge, stream[0][0], stream[0][1])
+        assert accepted == header_edge, f"{label}: header taken at {accepted}, offered at {header_edge}"
+        self.rec.send_beats(stream[1:])
+        edge = await loss
+        assert edge == header_edge + relative, \
+            f"{label}: report transferred at edge {edge}, offered for {header_edge + relative}"
+        await self.finish_link(plan.result, plan.first, label)
+
+        # the first sample beat is accepted only after the verdict, so its edge stands in for the verdict's
+        verdict = self.header_log.sof_samples[samples]
+        band = self.frame_started(spec, plan.result, [("verdict", report)], {0: ("edge", verdict + VERDICT_BOUND)})
+        outcome = plan.result.loss_outcomes[0][1]
+        assert outcome.kind == "slice" and outcome.entry == 1, \
+            f"{label}: the report is placed as {outcome.kind} on entry {outcome.entry}, expected a slice on entry 1"
+        status = await self.status()
+        await self.close_frame(plan, status)
+        self.after_frame(spec, plan, band, first_header, (), label)
+        await self.check_loss(label)
+        covered = [edge for edge, *_ in self.header_log.headers[first_header:]][:columns * rows]
+        assert sum(edge >= verdict + VERDICT_BOUND for edge in covered) >= columns * (rows - 1), \
+            f"{label}: the bound covers too few MBs, header edges {covered}, verdict by edge {verdict}"
+
+        # the frame after: the rows made pending tell the two sides of the frame start apart
+        still = {(x, y): (0, 0) for y in range(rows) for x in range(columns)}
+        reference = self.reference_for(LinkSpec(self.width, self.height, None))
+        after_spec = LinkSpec(self.width, self.height, moved_source(reference, still, self.np_rng, noise=1),
+                              layout=self.layout, rows_per_slice=1, vrange=(16, 16), lambda_=64, vectors=still)
+        self.build_records(after_spec)
+        assert before_result.packets == plan.result.packets, \
+            f"{label}: the frame's packets depend on the side of the frame start"
+        other = before.encode_frame(after_spec.desc(), copy.deepcopy(self.qt), after_spec.records)
+        after = await self.recovery_frame(after_spec, f"{label}: the frame after")
+        await self.check_loss(f"{label}: the frame after")
+        seen = [(packet.tuser, bytes(packet.data)) for packet in self.bs.packets[after.first:after.first + 1 + rows]]
+        assert seen != [(tuser, bytes(data)) for tuser, data in other.packets], \
+            f"{label}: the frame after is the same with the report taken before the frame start"
+
+
+@pyuvm.test()
+class StartCycleBound(StartCycleTest):
+    """A report in the frame-start cycle of a link frame whose records follow at once: taken after the verdict
+    against the new frame, and seen by every MB whose header beat is accepted 20 cycles after the verdict or
+    later."""
+
+    async def body(self):
+        await self.start(quality=70, pauses="none", seed=225)
+        self.no_backpressure()
+        self.scene_at(self.width, self.height, pan=(1, 1), rows_per_slice=1, vrange=(16, 16))
+        await self.frame("intra frame")
+        await self.frame("predicted frame")
+        for number in range(2):
+            await self.report_at(1, f"report in the frame-start cycle, frame {number}")
+
+
+@pyuvm.test()
+class ConditionCycleReport(StartCycleTest):
+    """A report completing in the cycle in which the start-of-frame header is taken with STATUS.FRAME_OPEN low,
+    which meets the frame-start condition: placed after the verdict with the new frame as entry 0, so it clears
+    rows in the live map rather than marking its slice pending."""
+
+    async def body(self):
+        await self.start(quality=70, pauses="none", seed=226)
+        self.no_backpressure()
+        self.scene_at(self.width, self.height, pan=(1, 1), rows_per_slice=1, vrange=(16, 16))
+        await self.frame("intra frame")
+        await self.frame("predicted frame")
+        await self.report_at(0, "report in the cycle in which the condition is met")
+
+
+@pyuvm.test()
+class UnknownSetReports(SceneTest):
+    """A lost header that carried a new set, then an intra frame made by a size change whose header does not
+    carry the set, recovered through the receiver's reports of the slices on the set that it lacks.
+
+    The header report arrives inside the intra frame, names a frame before the last intra frame and only starts
+    the lost-header rule, so the slices decided before it stay on the new set and the receiver conceals them.
+    """
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=285)
+        self.scene_at(64, 48, pan=(1, 1), roles=("pan",), rows_per_slice=1, vrange=(16, 16))
+        await self.frame("intra frame that is counted", adapt=1)
+        lossy = self.rules.next_frame
+        await self.frame("frame on a new set, its header lost", drops=["header"], adapt=1)
+        new_set = self.encoder.set_id
+        assert new_set, "the frame with the lost header is on the default set"
+        lost = self.reception.reports()
+        assert lost == [header_report(lossy)], f"the receiver would send {lost}"
+
+        self.scene_at(80, 48, pan=(1, 1), roles=("pan",), rows_per_slice=1, vrange=(16, 16))
+        columns, rows = mb_grid(80, 48)
+        spec, outcome = await self.frame("intra frame by a size change", mid=(columns + 1, lost))
+        result = outcome.result
+        assert result.intra_frame, "the size change made no intra frame"
+        assert self.bs.packets[outcome.first].data[140] == 0, "the intra frame carries the code lengths"
+        sets = [data[7] for _, data in self.bs.packets[outcome.first + 1:outcome.first + 1 + rows]]
+        assert sets == [new_set, new_set, 0], f"slice sets {sets}: slice 2 starts after the header report"
+        assert [item.kind for _, item in result.loss_outcomes] == ["header_before_intra"], result.loss_outcomes
+        assert not self.encoder.intra_request, "a header report before the intra frame raised the intra request"
+        assert self.reception.unknown == [0, 1] and not self.reception.lost, \
+            f"the receiver conceals slices {self.reception.unknown} for their set and lost {self.reception.lost}"
+        assert not self.reception.reports(), "the receiver reports slices that arrived"
+        self.must_differ(spec, "intra frame by a size change")
+
+        reports = self.reception.reports(unknown=True)
+        assert reports == [slice_report(self.rules.frame_num, 0), slice_report(self.rules.frame_num, 1)], reports
+        outcomes = await self.report_between(reports, "slice reports on the set that the receiver lacks")
+        assert [item.kind for item in outcomes] == ["slice", "slice"] and all(item.entry == 0 for item in outcomes)
+        await self.check_loss("slice reports on the set that the receiver lacks")
+        spec, outcome = await self.frame("frame after the slice reports")
+        header = self.bs.packets[outcome.first].data
+        assert not outcome.result.intra_frame, "the slice reports raised the intra request"
+        assert header[139] == new_set and header[140] == 1, \
+            f"the frame after the rule carries set {header[139]} with length flag {header[140]}"
+        self.must_match(spec, "frame after the slice reports")
+        spec, outcome = await self.frame("second frame after the slice reports")
+        self.must_match(spec, "second frame after the slice reports")
 
 
 @pyuvm.test()
@@ -643,7 +835,8 @@ class DescriptorChanges(SceneTest):
         band = self.rules.current
         assert bool(value >> 8 & 1) == band.rules, f"{label}: REFRESH_POS.BAND {value >> 8 & 1}"
         if band.rules:
-            assert value & 0xFF == band.first, f"{label}: REFRESH_POS.FIRST {value & 0xFF}, expected {band.first}"
+            first = value & regs.REFRESH_POS_FIRST_MASK
+            assert first == band.first, f"{label}: REFRESH_POS.FIRST {first}, expected {band.first}"
 
 
 @pyuvm.test()
@@ -707,10 +900,10 @@ class DropAndRefresh(SceneTest):
     SIZES = ()
     drop_frames = 3
 
-    async def converge(self, width, height, refresh, label, rows_per_slice=1):
+    async def converge(self, width, height, refresh, label, rows_per_slice=1, pan=(3, 1)):
         columns, rows = mb_grid(width, height)
         target = math.ceil(columns / refresh) + 1
-        self.scene_at(width, height, pan=(3, 1), fresh=1, rows_per_slice=rows_per_slice, vrange=(16, 16),
+        self.scene_at(width, height, pan=pan, fresh=1, rows_per_slice=rows_per_slice, vrange=(16, 16),
                       refresh=refresh)
         await self.frame(f"{label}: intra frame")
         slices = -(-rows // rows_per_slice)
@@ -733,16 +926,17 @@ class DropAndRefresh(SceneTest):
 @pyuvm.test()
 class DropAndRefreshSmall(DropAndRefresh):
     """Drop and refresh on 80x32 frames for W of 1, 2 and 3, the last two not dividing the five columns (DR-6 with
-    the vectors of a panning scene on both sides of the band)."""
+    the vectors of a panning scene on both sides of the band, the scene panning right for W of 3 and 1 and left
+    for W of 2)."""
 
     watchdog_cycles = 8_000_000
     drop_frames = 2
 
     async def body(self):
         await self.start(quality=70, pauses="random", seed=310)
-        for number, refresh in enumerate((3, 2, 1)):
+        for number, (refresh, pan) in enumerate(((3, (3, 1)), (2, (-3, 1)), (1, (3, -1)))):
             self.backpressure(("random", "bursty", "random")[number], seed=311 + number)
-            await self.converge(80, 32, refresh, f"80x32 W {refresh}")
+            await self.converge(80, 32, refresh, f"80x32 W {refresh}", pan=pan)
 
 
 @pyuvm.test()

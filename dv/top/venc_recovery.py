@@ -38,6 +38,8 @@ QUEUE_DEPTH = 4
 WIDEN_CYCLES = 16
 # bound of the specification: t + 20 (q + 1), taken with a full queue ahead
 REPORT_BOUND = 20 * (QUEUE_DEPTH + 1)
+# the same bound with no report ahead, counted from a verdict
+VERDICT_BOUND = 20
 MAX_COLUMNS = 256
 
 MB_SKIP, MB_INTER, MB_INTRA = link.MB_SKIP, link.MB_INTER, link.MB_INTRA
@@ -431,20 +433,16 @@ def outcome_differences(mine, model, label):
 
 
 class RecoveryModel(LinkModel):
-    """The link model with reports scheduled at points of the next frame, and the left rule for its decoder."""
+    """The link model with reports scheduled at points of the next frame."""
 
     def __init__(self):
         super().__init__()
         self.schedule = ()
-        self.left_open = None
 
     def encode(self, test, spec, reports=None, **options):
         schedule, self.schedule = list(self.schedule), ()
         return test.encoder.encode_frame(spec.desc(), copy.deepcopy(test.qt), spec.records,
                                          reports=schedule if reports is None else reports, **options)
-
-    def decode(self, packets):
-        return self.decoder.decode_frame(packets, partial=True, left_open=self.left_open)
 
 
 # base test
@@ -563,7 +561,6 @@ class RecoveryTest(LinkTest):
                 f"frame {band.frame}: the rules code an intra frame: {band.intra}, the model {result.intra_frame}"
             assert band.left_open() == list(result.left_open), \
                 f"frame {band.frame}: left availability of the rules {band.left_open()}, model {result.left_open}"
-            self.link_model.left_open = list(result.left_open)
         order = sorted((index for index, (point, _) in enumerate(schedule) if point != "start"),
                        key=lambda index: (self.point_rank(schedule[index][0]), index))
         for index in order:
@@ -697,6 +694,10 @@ class RecoveryTest(LinkTest):
     def after_frame(self, spec, plan, band, first_header, drops, label):
         """Region rule on the block's own packets as decoded, then the receiver behind the lossy link."""
         decoder = self.link_model.decoder
+        assert decoder.header.frame_num == band.frame & 0xFFFF, \
+            f"{label}: the decoder holds the header of frame {decoder.header.frame_num}"
+        assert list(decoder.header.left_open) == band.left_open(), \
+            f"{label}: left map of the block's header {decoder.header.left_open}, rules {band.left_open()}"
         count = len(decoder.mbs)
         headers = [] if self.header_log is None else \
             [edge for edge, *_ in self.header_log.headers[first_header:first_header + count]]
@@ -707,8 +708,7 @@ class RecoveryTest(LinkTest):
                    for packet in self.bs.packets[plan.first:plan.first + len(plan.result.packets)]]
         try:
             self.reception = self.receiver.receive(plan.result.frame_num,
-                                                   link_receiver.drop_packets(packets, set(drops)),
-                                                   left_open=plan.result.left_open)
+                                                   link_receiver.drop_packets(packets, set(drops)))
         except link_decoder.LinkError as error:
             raise AssertionError(f"{label}: the receiver refuses what the link delivered: {error}") from error
 
