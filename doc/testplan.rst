@@ -67,8 +67,8 @@ Suites
      - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader, HeaderOnlyInEndedSlice, ResetMidLinkTraffic
      - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, a parity error while the frame header reads the code lengths, header-only records among the rest of an ended slice, at the first MB of the next slice and as the last record of the frame, and resets with AW, W or B pending while records are accepted and the output is held, with the first transfer on every port after each reset
    * - top_recovery
-     - LateSliceReports, ReportPlacement, LostHeaders, IntraChains, LastSliceNextFrame, FullRateReports, ReportsBeforeIntra, HeaderDuringJpeg, DescriptorChanges, ResetMidRecovery, DropAndRefreshSmall, BandVectors
-     - slice losses reported 0 to 6 frames late, between frames and at idle points inside a frame, reports swept across the frame-start cycle and naming future, JPEG, rejected and too old frames and slices past the frame, lost headers with adaptation every frame and every fourth frame and a header report inside a frame with the default-set slices after it (DR-7), intra chains below a lost slice (DR-10), last-slice losses reported at three points of the next frame (RR-1), reports at full rate across frame starts against the start delay without reports (RR-5), reports on frames before an intra frame and before a size change (RR-4), a lost-header report during a JPEG frame (RR-2), rows per slice, vertical range and W changed between frames with W from 8 to 0 and back (RR-3), a reset while reports stream and a report in the first cycle after it, drop and refresh for W of 1, 2 and 3 on five columns, and vectors on both sides of the band and past the frame edge (DR-6)
+     - LateSliceReports, ReportPlacement, StartCycleBound, ConditionCycleReport, LostHeaders, UnknownSetReports, IntraChains, LastSliceNextFrame, FullRateReports, ReportsBeforeIntra, HeaderDuringJpeg, DescriptorChanges, ResetMidRecovery, DropAndRefreshSmall, BandVectors
+     - slice losses reported 0 to 6 frames late, between frames and at idle points inside a frame, reports swept across the frame-start cycle, a report in the frame-start cycle against the bound counted from the verdict and one in the cycle in which the frame-start condition is met, reports naming future, JPEG, rejected and too old frames and slices past the frame, lost headers with adaptation every frame and every fourth frame and a header report inside a frame with the default-set slices after it (DR-7), a lost header with a new set followed by an intra frame by a size change and recovered through the receiver's slice reports, intra chains below a lost slice (DR-10), last-slice losses reported at three points of the next frame (RR-1), reports at full rate across frame starts against the start delay without reports (RR-5), reports on frames before an intra frame and before a size change (RR-4), a lost-header report during a JPEG frame (RR-2), rows per slice, vertical range and W changed between frames with W from 8 to 0 and back (RR-3), a reset while reports stream and a report in the first cycle after it, drop and refresh for W of 1, 2 and 3 on five columns with the scene panning both ways, and vectors on both sides of the band and past the frame edge (DR-6)
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
@@ -216,12 +216,12 @@ These parts of recovery are left out. JPEG and rejected frames, which only age t
 Findings
 ~~~~~~~~
 
-The cycle model found one fault. As first written, the bound counted from the transfer edge t even when the report arrived in the frame-start cycle of a frame, and no report is taken before that frame's verdict. With the verdict 6 cycles after the frame-start cycle and a widening of 16 cycles, the widening ends at edge t + 22 against a bound of t + 20. jv_md_guard gives its verdict about 25 cycles after frame_begin_i, so the design would miss the bound with any widening. The specification now counts the bound from the verdict for a report that arrives while a frame is between its frame-start cycle and its verdict. The test for it transfers a report in the frame-start cycle of a link frame, naming slice 0 of the previous link frame, presents the frame's records at once with vectors into that slice's rows, and expects every MB whose header beat is accepted at the verdict edge plus 20 or later to avoid the cleared rows, and the report to be placed with the new frame as entry 0.
+The cycle model found one fault. As first written, the bound counted from the transfer edge t even when the report arrived in the frame-start cycle of a frame, and no report is taken before that frame's verdict. With the verdict 6 cycles after the frame-start cycle and a widening of 16 cycles, the widening ends at edge t + 22 against a bound of t + 20. jv_md_guard gives its verdict about 25 cycles after frame_begin_i, so the design would miss the bound with any widening. The specification now counts the bound from the verdict for a report that arrives while a frame is between its frame-start cycle and its verdict. StartCycleBound transfers a report in the frame-start cycle of a link frame, naming the last slice of the previous link frame, presents the frame's records at once with vectors into that slice's row, and expects every MB whose header beat is accepted at the verdict edge plus 20 or later to avoid the cleared row, and the report to be placed with the new frame as entry 0.
 
 These decisions were made while writing the models and are in the specification or in the models:
 
-* A report transferred in the cycle in which the frame-start condition is met is taken after the frame's verdict, because the frame starts in the next cycle, and no report is taken after that cycle until the verdict. The specification said nothing of this cycle. The test transfers a report naming the last accepted link frame in the cycle in which a start-of-frame header is held with STATUS.FRAME_OPEN low, and expects it placed with the new frame as entry 0, so that it clears rows in the live map rather than marking the slice pending.
-* A receiver conceals and reports as lost a slice on a set that it does not hold. Without these reports, an intra frame that follows a lost header that carried code lengths is lost at the receiver, and the report of the lost header names a frame before the last intra frame, so it only starts the lost-header rule. The specification now states the receiver's duty. The test loses the header of a link frame that installs a new set, makes the next link frame an intra frame by a change of size, delivers the header report during that frame, and expects the model decoder to match from the frame after the intra frame once the receiver's slice reports are applied.
+* A report transferred in the cycle in which the frame-start condition is met is taken after the frame's verdict, because the frame starts in the next cycle, and no report is taken after that cycle until the verdict. The specification said nothing of this cycle. ConditionCycleReport transfers a report naming the last accepted link frame in the cycle in which a start-of-frame header is taken with STATUS.FRAME_OPEN low, and expects it placed with the new frame as entry 0, so that it clears rows in the live map rather than marking the slice pending.
+* A receiver conceals and reports as lost a slice on a set that it does not hold. Without these reports, an intra frame that follows a lost header that carried code lengths is lost at the receiver, and the report of the lost header names a frame before the last intra frame, so it only starts the lost-header rule. The specification now states the receiver's duty. UnknownSetReports loses the header of a link frame that installs a new set, makes the next link frame an intra frame by a change of size, delivers the header report during that frame, and expects the model decoder to match from the frame after the intra frame once the receiver's slice reports are applied.
 * A slice takes its set and its first MB's region check at the same moment, so no report falls between the two.
 * A receiver reports a lost header once and does not report the slices of that frame.
 * The report channel holds two reports, and the encoder waits at the end of a slice whose report finds the channel full. The link drops a header only while the channel has room.
@@ -234,35 +234,46 @@ These rules of the specification are built and have no test at the ports: the re
 Recovery
 --------
 
-The recovery tests in top_recovery check every link frame as above and add the following. The link between the bitstream output and a receiver, the model's LinkReceiver, loses chosen slice and header packets, and the receiver conceals a lost slice with the co-located MBs of its reference. The refresh band is not in the stream, so the receiver takes the left availability of each column from the model. Where a test requires it, the receiver's picture must equal the frame store's from the first frame that starts after a report, or within ceil(columns / W) + 1 frames of the last unreported drop.
+The recovery tests in top_recovery check every link frame as above and add the following. The link between the bitstream output and a receiver, the model's LinkReceiver, loses chosen slice and header packets, and the receiver conceals a lost slice with the co-located MBs of its reference. The receiver takes the left availability of each column from the left map of the frame header that it received, and the map in every header that the block sends must equal the testbench's own left rule. Where a test requires it, the receiver's picture must equal the frame store's from the first frame that starts after a report, or within ceil(columns / W) + 1 frames of the last unreported drop.
 
 Each report goes through the testbench's own implementation of the rules of the specification, section "Recovery" (history, placement, widening, lost-header rule, map and refresh records), and through the model, and the two outcomes must agree. The model takes each report at the point where the block took it: between frames, or at an idle point inside a frame, where the record input is held until the pipeline has drained and the rest of the frame follows once STATUS.LOSS_BUSY reads 0. Frames are then compared byte for byte. STATUS.LOST_HDR, STATUS.INTRA_REQ, STATUS.LOSS_BUSY, REFRESH_POS, LOSS, LOSS_ERR, LOSS_INTRA and their counters are checked against both.
 
 Every MB of every link frame, as the model decoder reads it from the block's own packets, is checked against the rules: no skip or inter MB reads a row that is invalid in the map at the frame start, or that a report cleared before the MB's decision, no skip or inter MB reads a column whose reference record is older than its own column's current record, no intra luma block uses the left samples that the left rule withholds, and no inter vector exceeds VRANGE. A report whose placement depends on pipeline timing is checked this way only for the MBs that the bound of section "Report queue and timing" covers.
 
-A report completing in the cycle in which a start-of-frame header is taken, with the block idle, is accepted on either side of the frame start, and the test reads which side from EVENT.LOSS_ERR. The specification does not say which it is.
-
-Planned recovery tests
-----------------------
-
-These tests belong to functions that are not built yet. Each case is fixed in the specification, section "Link mode", or in the design review.
+A report around a frame start is placed by the edge that transfers it against the edge h that takes the start-of-frame header with STATUS.FRAME_OPEN and STATUS.BUILD_BUSY low. The cycle that ends at edge h is the one in which the frame-start condition is met, so a report transferred at edge h or later is taken after the verdict, and one transferred at edge h - 1 or earlier with the queue empty is taken against the history from before the frame. The bound from a verdict is checked from the edge that accepts the frame's first sample beat, which the block accepts only after the verdict, so the check covers no MB that the bound leaves out.
 
 .. list-table::
    :header-rows: 1
 
-   * - case
-     - test
-   * - DR-6, DR-10
-     - drop-and-refresh runs with vectors next to the band and reports one and two frames late, convergence within ceil(columns / W) + 1 frames
-   * - DR-7
-     - lost-header reports with adaptation every frame and every fourth frame
-   * - R2-2, recovery part
-     - a rejected link frame leaves pending rows and the refresh band unchanged
-   * - R2-4
-     - loss reports across a change of rows per slice and of vertical range map to the lost frame's rows
-   * - protocol models, bound
-     - a report in the frame-start cycle is seen by every MB whose header beat is accepted 20 cycles after the verdict or later
-   * - protocol models, condition cycle
-     - a report in the cycle in which the frame-start condition is met is placed with the new frame as entry 0
-   * - protocol models, set the receiver lacks
-     - a lost header with a new set followed by an intra frame, recovered through the receiver's slice reports
+   * - test
+     - what it checks
+   * - LateSliceReports
+     - slice reports 0 to 6 frames late, between frames and at idle points inside a frame, reports older than the history making the next frame intra
+   * - ReportPlacement
+     - a report naming the next frame swept from edge h - 2 to h + 3, with EVENT.LOSS_ERR exactly on the reports before edge h, reports naming future, JPEG, rejected and too old frames and slices past the frame, and a header report on the current frame
+   * - StartCycleBound
+     - a report on the last slice of the last link frame transferred at edge h + 1, in the frame-start cycle, with the records following at once and vectors into that slice's row: placed with the new frame as entry 0, no MB whose header beat is accepted 20 cycles after the verdict or later reads the cleared row, and the frame after keeps the widened rows invalid
+   * - ConditionCycleReport
+     - the same report transferred at edge h, in the cycle in which the frame-start condition is met: placed with the new frame as entry 0, so it clears the row in the live map, and the frame after differs from the model's frame for the report taken before the frame start
+   * - LostHeaders
+     - lost headers with adaptation every frame and every fourth frame (DR-7), and a header report inside a frame with the default-set slices after it
+   * - UnknownSetReports
+     - a lost header that carried a new set, then an intra frame made by a size change that does not carry the set and takes the header report inside it, the receiver's reports of the slices on the set that it lacks, and the receiver matching from the next frame, which carries the set again
+   * - IntraChains
+     - vertical intra chains below a lost slice reported one and two frames late (DR-10)
+   * - LastSliceNextFrame
+     - a lost last slice reported at three points of the next frame (RR-1)
+   * - FullRateReports
+     - reports at full rate across frame starts, each start delayed by at most one widening (RR-5)
+   * - ReportsBeforeIntra
+     - reports on frames before an intra frame and before a size change (RR-4)
+   * - HeaderDuringJpeg
+     - a lost-header report taken during a JPEG frame (RR-2)
+   * - DescriptorChanges
+     - rows per slice, vertical range and W changed between frames with reports naming the older frames (RR-3, R2-4), pending rows and the band kept over a JPEG frame and a rejected link frame (R2-2), and a size change
+   * - ResetMidRecovery
+     - a reset while reports stream and a frame is in flight, and a report in the first cycle after it
+   * - DropAndRefreshSmall
+     - unreported drops and convergence within ceil(columns / W) + 1 frames for W of 3, 2 and 1 on five columns, the scene panning right and left so that vectors cross the band both ways (DR-6)
+   * - BandVectors
+     - vectors on both sides of the band and past the frame edge into invalid rows and dirty columns, with every candidate that the column rule forbids missing from the model's MB
