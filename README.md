@@ -1,6 +1,6 @@
 # Joist-VENC
 
-Joist-VENC is the back end of a low-delay video encoder for the transmitter of a wireless VR link. It takes MCU and macroblock records from a motion-estimation stage, transforms and quantizes them, codes them with adaptive Huffman tables and sends a sliced bitstream, with a hard bit budget per slice, on one 480 MHz clock. A register selects per frame ITU-T T.81 baseline JPEG or the block's own predictive link mode, which chooses among skip, inter, intra and fallback macroblocks and writes its reconstruction to memory as the next frame's reference. Recovery from lost slices is not built yet.
+Joist-VENC is the back end of a low-delay video encoder for the transmitter of a wireless VR link. It takes MCU and macroblock records from a motion-estimation stage, transforms and quantizes them, codes them with adaptive Huffman tables and sends a sliced bitstream, with a hard bit budget per slice, on one 480 MHz clock. A register selects per frame ITU-T T.81 baseline JPEG or the block's own predictive link mode, which chooses among skip, inter, intra and fallback macroblocks and writes its reconstruction to memory as the next frame's reference. Loss reports from the receiver invalidate the reference rows that differ at the receiver, and a moving band of intra columns brings a receiver that lost slices unreported back to the encoder's picture within a bounded number of frames.
 
 ```
             APB4                                                             irq_o
@@ -8,7 +8,9 @@ Joist-VENC is the back end of a low-delay video encoder for the transmitter of a
               v                                                                |
           +---------+  shadow descriptor, quantization entries, events   +-----+
           | jv_regs |----------------------------------------------------|
-          +---------+
+          +---------+                loss reports
+                                       |
+                                       v
 records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+  64-bit
 --------->| jv_mbuf |------->| jv_md |-------->| jv_sym |---------->| jv_pack |--------> bitstream
 128-bit   +---------+        +-------+         +--------+           +---------+  TLAST per slice
@@ -35,7 +37,8 @@ records   +---------+  jobs  +-------+  slots  +--------+  symbols  +---------+ 
 - The link mode for 4:2:0 P frames: per macroblock the skip, inter, intra and fallback candidates are transformed, quantized, reconstructed with a bit-exact integer inverse transform and costed as 16 SSD plus LAMBDA times their exact bits, under the same hard slice budget. Intra prediction uses four luma 8x8 predictors chosen by SAD and chroma DC, from line buffers of the current reconstruction. Link frames leave as a frame-header packet and one packet per slice with a CRC-32, and an AXI4 write master stores each reconstruction as 16-beat luma and 8-beat chroma bursts in one of two alternating reference buffers.
 - The first link frame after reset and after a change of size is coded intra, and a link frame whose quantization entries are below 2 or whose budget cannot hold the fallback cost is rejected at frame start.
 - A reference map of one validity bit per MB row. A write error response, a link slice ended early by a record error or a cut-short frame, and a slice ended by a table parity error mark their rows invalid for the next link frame, and skip and inter are chosen only when the rows that their prediction reads, clamped to the frame, are valid. In the link mode a record error ends its slice with a well-formed packet and the slices after it go on, and a parity error on MB data ends only its slice, after which newly started slices use the default set.
-- The loss-report input is at the top level with its final signals. In this release loss reports are accepted and counted.
+- Recovery in the link mode. A loss report names a slice or a frame header. A queue of four takes reports with backpressure, and each is placed against a history of the current and four previous accepted link frames across the 16-bit frame-number wrap. A lost slice's rows are widened through every later frame by that frame's vertical vector range and down to the end of the slice holding the lower edge, then cleared at once in the live map and carried into the next frame's map, within 16 cycles of the report. A report older than the history or a lost header requests an intra frame, and a lost header puts link slices on the default table set until the next link frame header resends the current set. Reports about frames before the last intra frame, JPEG and rejected frames, and frames not yet started are handled as the specification gives.
+- A refresh band of REFRESH.COLUMNS intra columns moves across the link frames. Two refresh records per MB column keep skip and inter from reading columns refreshed earlier than their own, intra MBs take no left samples from such columns, and every link frame header carries the resulting left map for the receiver.
 
 The interface is specified in [Joist-VENC interface](doc/interface.rst), the design in [Joist-VENC specification](doc/spec.rst), the unit ports in [Joist-VENC unit interfaces](doc/units.rst), the review findings in [Design review](doc/design_review.rst), and the tests in [Test plan](doc/testplan.rst). Software sees the registers through the C header [jv_venc_regs.h](sw/jv_venc_regs.h).
 
@@ -51,9 +54,10 @@ make lint elab test mutants
 | --- | --- |
 | lint | Verible format check, Verilator -Wall and slang on the flop build and on the ASAP7 macro build |
 | elab | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or multiply driven net, or a writable array over 4,096 bits outside the RAM macros |
-| test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff, jv_pack, jv_sym, jv_intra, jv_recw and the link decision of jv_md, the common blocks, and the top-level tests of both modes |
+| test | the model's self-tests, the unit testbenches of jv_xfm, jv_huff, jv_pack, jv_sym, jv_intra, jv_recw, the link decision of jv_md and the refresh band, the common blocks, and the top-level tests of both modes and of recovery |
 | mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
-| test-long | full 4096x2176 JPEG frames and a 1920x1080 link frame pair, outside CI |
+| test-long | full 4096x2176 JPEG frames, a 1920x1080 link frame pair and drop and refresh on 1920x1080 frames, outside CI |
+| model | the two Murphi protocol models of recovery in rumur, outside CI |
 | formal | SymbiYosys proofs of the packer, the canonical code assignment, the rate guard's budget in both modes and the reference map with its region checks, outside CI |
 | coverage | line and branch coverage of the RTL under the top-level suites, with reasoned exclusions, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
