@@ -113,7 +113,7 @@ The figures below are slack on extracted parasitics, each at the commit of main 
 | jv_xfm_col | jv_xfm | 32,914 | 0 | 0 | 0 | -274.5 ps (fails) | +62.9 ps | +597.8 ps | +5.8 ps | 2af8987 |
 | jv_md_slice | jv_md | 5,201 | 0 | 0 | 0 | +501.0 ps | +54.3 ps | +655.7 ps | +5.6 ps | bb06bd1 |
 
-Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, jv_md_cand's from bb06bd1 and jv_xfm_col's from 66452c1, with its output register. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
+Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, jv_md_cand's from bb06bd1, jv_xfm_col's from 66452c1, with its output register, and jv_md_slice's from 152a6b7, with the loss unit and the refresh band. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
 
 | unit | part | module and parameters | cells after synthesis | copies in the unit | laid out |
 | --- | --- | --- | --- | --- | --- |
@@ -138,7 +138,7 @@ Parts of the units past 40,000 cells, with their cells after synthesis alone (ma
 | jv_md | jv_md_count | jv_md_count with jv_md_lanes (JPEG bit counter) | 9,474 | 1 | not yet |
 | jv_md | jv_md_guard | jv_md_guard (rate guard) | 9,254 | 1 | not yet |
 | jv_md | jv_md_bits | jv_md_bits with jv_md_lanes (link candidates' bit count) | 8,386 | 1 | not yet |
-| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap | 4,153 | 1 | yes |
+| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap, jv_md_loss and jv_md_band (25,100 cells alone) | 36,144 | 1 | at an earlier RTL, with jv_md_refmap only |
 
 Logic that sits in a unit's top, or in a module of no layout, with its cells after synthesis with the parts as black boxes:
 
