@@ -443,7 +443,7 @@ class UnknownSetReports(SceneTest):
         result = outcome.result
         assert result.intra_frame, "the size change made no intra frame"
         assert self.bs.packets[outcome.first].data[140] == 0, "the intra frame carries the code lengths"
-        sets = [data[7] for _, data in self.bs.packets[outcome.first + 1:outcome.first + 1 + rows]]
+        sets = [packet.data[7] for packet in self.bs.packets[outcome.first + 1:outcome.first + 1 + rows]]
         assert sets == [new_set, new_set, 0], f"slice sets {sets}: slice 2 starts after the header report"
         assert [item.kind for _, item in result.loss_outcomes] == ["header_before_intra"], result.loss_outcomes
         assert not self.encoder.intra_request, "a header report before the intra frame raised the intra request"
@@ -508,7 +508,7 @@ class LostHeaders(SceneTest):
         frame_set = self.encoder.set_id
         assert frame_set, "the frame with the lost header is on the default set"
         spec, outcome = await self.frame("header report inside a frame", mid=(columns + 1, [header_report(lossy)]))
-        sets = [data[7] for _, data in self.bs.packets[outcome.first + 1:outcome.first + 1 + rows]]
+        sets = [packet.data[7] for packet in self.bs.packets[outcome.first + 1:outcome.first + 1 + rows]]
         assert sets == [frame_set, frame_set, 0], f"slice sets {sets}: slice 2 starts after the report"
         kinds = {decision.type_name for decision in outcome.result.decisions[columns + 1:]}
         assert not kinds & {"skip", "inter"}, f"MBs after a lost-header report predict from the reference: {kinds}"
