@@ -277,3 +277,20 @@ A report around a frame start is placed by the edge that transfers it against th
      - unreported drops and convergence within ceil(columns / W) + 1 frames for W of 3, 2 and 1 on five columns, the scene panning right and left so that vectors cross the band both ways (DR-6)
    * - BandVectors
      - vectors on both sides of the band and past the frame edge into invalid rows and dirty columns, with every candidate that the column rule forbids missing from the model's MB
+
+Planned recovery tests
+----------------------
+
+These rules of the specification, section "Recovery", have no test at the ports yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - test
+   * - the bound of 20 (q + 1) cycles for a report transferred while MBs are decided
+     - reports with 0 to 3 reports ahead transferred while the records of a frame flow, each checked against the MBs whose header beats are accepted from the bound on
+   * - an entry or the last intra frame whose age reaches 2^15 is treated as absent
+     - 32,768 JPEG or rejected frame starts after a link frame, then reports naming it and the frames around it
+   * - a slice emitted empty under the lost-header rule takes its set as if its first MB were decided
+     - a header report followed by a frame whose slice ends early, with the empty slice's set read from its header

@@ -34,11 +34,8 @@ HISTORY_LENGTH = 5
 AGE_LIMIT = 1 << 15
 FRAME_MODULO = 1 << 16
 SEQUENCE_MODULO = 1 << 10
-QUEUE_DEPTH = 4
 WIDEN_CYCLES = 16
-# bound of the specification: t + 20 (q + 1), taken with a full queue ahead
-REPORT_BOUND = 20 * (QUEUE_DEPTH + 1)
-# the same bound with no report ahead, counted from a verdict
+# report bound of 20 (q + 1) cycles with no report ahead
 VERDICT_BOUND = 20
 MAX_COLUMNS = 256
 
