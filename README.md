@@ -82,6 +82,10 @@ make lint elab test mutants
 | transform rate and latency | one row per cycle | one row per cycle, 12 cycles | test (xfm) |
 | packer rate, stuffing-heavy stream | one symbol per cycle | 0.9992 symbols and 55.9 output bits per cycle | test (pack) |
 | quantized coefficients against a double-precision DCT | equal except within 1/64 of a rounding boundary | no mismatch outside the exclusion in 12,451 blocks, 5,736 of them from the inverse-transform tests | test (xfm) |
+| drop and refresh: frames from the last unreported slice drop until the receiver with co-located concealment equals the encoder's reconstruction, 80x32 frames (five MB columns), W = 3, 2 and 1 | ceil(columns / W) + 1 = 3, 4 and 6 | 2, 3 and 4 | test (top_recovery: DropAndRefreshSmall) |
+| drop and refresh on 1920x1080, W = 16 and 24 | ceil(columns / W) + 1 = 9 and 6 | not run | test-long (top_recovery_full_frame) |
+| loss report applied, from its transfer with the queue empty, for a report on the current frame and on history entries 1 to 4 | within 16 cycles of the start of its widening, a frame start delayed by at most one widening | 4, 6, 9, 12 and 15 cycles | test (md_link: test_link_loss) |
+| protocol models of recovery, states and run time on two threads | under five minutes each | message model 3,728,281 states in 110 s (taint) and 1,133,485 in 44 s (convergence), cycle model 2,207,324 in 35 s, no error or deadlock | model |
 | reference map and region checks exact, with the pending and rebuild rules | proved | k-induction at depth 4, up to 136 MB rows, under 20 s | formal |
 | every link MB within U + b + (n - 1) F <= BUDGET - 135 | proved | k-induction at depth 4, frames up to 3 x 3 MBs, 3 minutes | formal |
 | fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
@@ -100,12 +104,13 @@ make pnr lays the block out module by module, because the synthesized design had
 
 make pnr-<module> first runs the flow's synthesis step for the module alone. A finished layout in the module's folder is kept when its stamp matches, and otherwise the folder is removed and the module is laid out again from that synthesis. The stamp (pnr.stamp in the layout folder) holds the commit that the layout was made from and a SHA-256 of every input that the flow reads after synthesis: the synthesized netlist without its source attributes, the SDC, syn/pnr_repair.tcl, syn/pnr_check.tcl, the OpenROAD version, the value that the flow gives each variable that syn/config.mk sets for the module, and the contents of every file those values name. A change to syn/config.mk that does not reach a module keeps its layout, and a layout without a stamp is never kept. make -C syn pnr-stamp-<module> LAYOUT_SOURCE=<tree> stamps a finished layout from the source tree it was made from, and refuses a tree whose synthesis gives another netlist or SDC than the layout's own. The summary shows for each module whether its layout was run or kept, and the commit in its stamp. The stamp does not cover the flow's own scripts or the platform files other than the LEF and LIB lists.
 
-The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. Each layout carries a stamp made from the tree it was laid out from. make pnr's check before a layout was run for each of them before the column pass of jv_xfm gained its output register, and every layout of the table but jv_huff_tbl's was kept, because the module's netlist and flow inputs were unchanged. The netlist of jv_xfm_col has changed since, so its layout runs again, and that of jv_xfm_row has not.
+The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. Each layout carries a stamp made from the tree it was laid out from. make pnr's check before a layout was run for each of them before the column pass of jv_xfm gained its output register, and every layout of the table but jv_huff_tbl's was kept, because the module's netlist and flow inputs were unchanged. jv_huff_tbl and jv_xfm_dequant were laid out at 05d7660 and are unchanged since. The netlist of jv_xfm_col has changed since its layout, and so has that of jv_md_slice, which now holds the loss unit and the refresh band, so both run again, while that of jv_xfm_row has not.
 
 | module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps | 562db19 |
-| jv_huff_tbl | jv_huff | 2,179 | 14 | 0 | 0 | +223.6 ps | +75.8 ps | +866.7 ps | +12.5 ps | 562db19 |
+| jv_huff_tbl | jv_huff | 2,144 | 14 | 0 | 0 | +412.6 ps | +68.6 ps | +951.7 ps | +6.3 ps | 05d7660 |
+| jv_xfm_dequant | jv_xfm | 4,541 | 0 | 0 | 0 | +633.0 ps | +59.8 ps | +1,052.2 ps | +10.6 ps | 05d7660 |
 | jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps | 562db19 |
 | jv_regs_qt_qcol | jv_regs | 1,767 | 0 | 0 | 0 | +895.8 ps | +43.9 ps | +1,162.6 ps | +8.9 ps | ef36f89 |
 | jv_regs_qt_rcp | jv_regs | 4,460 | 0 | 0 | 0 | +775.1 ps | +55.2 ps | +1,123.4 ps | +9.4 ps | ef36f89 |
@@ -128,12 +133,12 @@ Parts of the units past 40,000 cells, with their cells after synthesis alone (ma
 | jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 9, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | yes |
 | jv_xfm | jv_xfm_col | jv_xfm_col, META_W 11 (column pass, jv_xfm_row at IN_W 20, OUT_W 20, SHIFT 20 with an output register) | 31,602 | 1 | first attempt missed setup at WC, not yet with the output register |
 | jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
-| jv_xfm | jv_xfm_dequant | jv_xfm_dequant, META_W 11 (dequantizer of the inverse transform) | 3,750 | 1 | not yet |
+| jv_xfm | jv_xfm_dequant | jv_xfm_dequant, META_W 11 (dequantizer of the inverse transform) | 3,750 | 1 | yes |
 | jv_xfm | jv_xfm_idct_col | jv_xfm_idct, IN_W 13, OUT_W 20, SHIFT 13, META_W 11 (inverse column pass) | 20,825 | 1 | not yet |
 | jv_xfm | jv_xfm_idct_row | jv_xfm_idct, IN_W 20, OUT_W 17, SHIFT 24, META_W 11 (inverse row pass) | 29,920 | 1 | not yet |
 | jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
 | jv_huff | jv_huff_build | jv_huff_build (builder, 12 macros) | 19,929 | 1 | yes |
-| jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | at an earlier RTL, at 20 percent utilization (second attempt) |
+| jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | yes, at 20 percent utilization |
 | jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
 | jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
 | jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros) | 2,185 | 1 | yes |
@@ -161,21 +166,26 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 
 ## Known issues
 
-- Recovery is not built: loss reports are only counted, and there is no row invalidation from loss reports with its dilation, no intra-refresh band and no return to the default set after a lost header. The reference map and the region checks are built for the link-mode errors.
+- make formal does not cover recovery yet. The reference-map proof runs with the live clears and the pending marks of loss reports as free inputs, and the placement and widening of reports, the refresh records, the column rule and the left map are checked by assertions and by the unit and top-level suites in simulation only. The recovery checkers are not bound into every top-level suite.
+- The drop-and-refresh target is measured on 80x32 frames under make test. The 1920x1080 run (top_recovery_full_frame, make test-long) is written and was not run, and the link-mode cycle figure with refresh on and reports arriving on 1920x1080 was not measured.
+- The specification bounds the cycle after which a report is seen only loosely, 20 (q + 1) cycles with q reports ahead. top_recovery compares streams byte for byte only where a report is taken while the pipeline is idle, and elsewhere checks the recovery rules on every MB. The bound with one to three reports ahead while MBs are decided, an age reaching 2^15, and the set of a slice emitted empty under the lost-header rule have no test at the ports (test plan, section "Recovery").
+- The refresh records are compared modulo 2^10 and the left rule is kept as one bit per column, both exact only because no record falls 2^9 frames behind another, which holds because every size change is coded as an intra frame.
+- top_recovery takes about 14 minutes of simulation on a loaded machine, more than the 10 minutes aimed at for a suite.
+- The Murphi models leave out JPEG and rejected frames in the taint run, reports and header drops in the convergence run, and changes of size, VRANGE, SLICE.ROWS and W, parity and write errors, reset and the set identifier wrap in both (test plan, section "Protocol models").
 - After a parity error on MB data, the first slice that uses the default set depends on the timing of the pipeline, as the specification allows. The test top_link_err: ParityMbData requires the switch by the first slice that starts at least 8 MBs after the failing look-up, a bound taken from the depth of the pipeline rather than from the specification.
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. make formal passed as a whole at 56a7961 in about 73 minutes (the guard's prove task 36 minutes, its check task 15), every task with a timeout. jv_md_decide changed after that commit, and its proof and cover tasks were run again alone at bb06bd1.
 - The coverage figure is from c78c051. make coverage was not run after the link fill path, the commit waits of jv_md_decide and the flop stores of jv_md_cand and jv_intra were removed, so the figure still counts the dead points that are gone now. A header-only record among the rest of an ended link slice (jv_mbuf line 284 at c78c051) is tested since in top_link and top_link_err, and the wrap of the table-set identifier and the saturation of a histogram count run in huff_sets, which is not among the coverage suites. The suites top_corner and the long suite are not part of the coverage figure either.
 - jv_mbuf, jv_sym and jv_pack were laid out at the JPEG-only commit ee8f690, and jv_md whole. The link mode has changed them since, and jv_md is now laid out by its parts. Their layouts at the current RTL are not finished.
-- make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col (below), jv_xfm_quant, jv_xfm_dequant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_huff_tbl, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard and jv_md_bits. The summary fails on each of them as missing.
+- make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col (below), jv_xfm_quant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_md_slice, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard and jv_md_bits. The summary fails on each of them as missing.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
 - jv_intra had 41,149 cells after synthesis alone, past the 40,000-cell limit, and its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes with 9,134 violations and 13.9 GB of memory. Its source beats now sit in a macro, which leaves 29,444 cells, and it is laid out whole. jv_md_cand held its sample and reconstruction stores in flops with several read ports each (140,708 cells) and now holds them in 31 macros (22,832 cells). Neither is laid out yet at this RTL.
 - jv_xfm_col's first layout at 2af8987 (32,914 cells) routed with no violation and met hold at both corners and setup at BC, but missed setup at WC by 274.5 ps. The worst path ran from the last register of the column pass (odd_pair_q) through the final sum, rounding and shift, a carry chain of MAJ cells, to data_o, which has 30 percent of the cycle as its output budget (1,682.6 ps arrival against 1,408.1 ps required). The column pass is now jv_xfm_col, jv_xfm_row at the column widths with a register on its output, and jv_xfm feeds the quantizer from that register in place of its own coefficient register, with the reciprocal reads unchanged, so the transform's latency stays at 12 cycles. The row pass, which meets the budget with +50.9 ps, is jv_xfm_row alone as before, and its netlist and layout are unchanged. Timed before placement after the flow's synthesis of the part alone, the column pass had -46.8 ps at WC on the same path before the change and has +428.5 ps after it (31,602 cells), where the worst path runs from data_i into the first butterfly, the final sum into the output register has +552.1 ps and data_o +1,308.7 ps. Its layout at this RTL is still to be run.
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
-- jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros). It was laid out at 20 percent at 562db19. Its RTL has changed since (the default flag of each look-up), its synthesized netlist now differs from the laid-out one, and it waits for its next layout.
+- jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros), and it is laid out at 20 percent.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
-- make synth and make gatesim were run at 2af8987. The later changes to jv_md_count and jv_md_bits (jv_md_lanes), jv_pack's header writers, jv_mbuf's early-end flag, the link path of jv_md and jv_intra without its fill handling, and the stores of jv_md_cand and jv_intra in macros were not synthesized whole or simulated at gate level. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 3 cycles per second in Icarus.
+- make synth and make gatesim were run at 2af8987. The recovery RTL, the column pass's output register and the later changes to jv_md_count and jv_md_bits (jv_md_lanes), jv_pack's header writers, jv_mbuf's early-end flag, the link path of jv_md and jv_intra without its fill handling, and the stores of jv_md_cand and jv_intra in macros were not synthesized whole or simulated at gate level. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 3 cycles per second in Icarus.
 - Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing. M027's line in jv_intra is gone with the source store's move into a macro, so the row left the table and M031 was drawn from jv_intra in its place, as the control row of a draw of two.
 - Three backdoor tests of the RAM wrappers are skipped in the ASAP7 macro builds, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
