@@ -184,7 +184,9 @@ def main():
     table = Path(args.table)
     rows = table.read_text().splitlines() if table.is_file() else ["\t".join(COLUMNS)]
     taken = {tuple(row.split("\t")[1:3]) for row in rows[1:]}
-    next_id = len(rows)
+
+    # a row that left the table keeps its id, so new ids follow the highest one
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows[1:]), default=0) + 1
 
     found = candidates(args.files)
     with tempfile.TemporaryDirectory() as folder:
