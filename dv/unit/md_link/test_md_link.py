@@ -40,6 +40,9 @@ RECON_FIELDS = (("slot", 1), ("buffer", 1), ("mb_x", 10), ("mb_y", 10), ("last_i
 LOSS_FIELDS = (("frame", 16), ("slice", 9), ("header", 1))
 MAP_ROWS = 136
 WIDEN_MAX_CYCLES = 16
+LOSS_QUEUE = 4
+# a report with q reports ahead of it is seen by the region checks 20 (q + 1) cycles after its transfer
+LOSS_SETTLE_CYCLES = 20 * (LOSS_QUEUE + 1)
 
 JOB_MCU = 0
 JOB_FILL = 1
@@ -875,6 +878,7 @@ class LossAgent:
         dut = self.dut
         cycles = 0
         while int(dut.loss_pending_o.value):
+            assert cycles < LOSS_SETTLE_CYCLES, f"loss_pending_o still high {cycles} cycles after the last transfer"
             cycles += 1
             await FallingEdge(dut.clk_i)
         # a frame may begin two cycles after a cycle with loss_busy_o low, as behind jv_mbuf
@@ -930,6 +934,11 @@ async def test_link_loss(dut):
     agent = LossAgent(dut)
     ref = LossRef()
     bench = run.bench
+
+    # no link frame has been accepted since reset, so no rule or resend stands
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+        assert int(dut.resend_o.value) == 0 and int(dut.lost_hdr_o.value) == 0, "RESEND or LOST_HDR out of reset"
 
     # an empty history takes no action
     widening = await apply_reports(agent, ref, [(0, 0, 0), (0, 0, 1)], "empty history")
