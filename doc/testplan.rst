@@ -118,11 +118,19 @@ The script draws half of its lines from control logic and half from the datapath
 
    python tools/draw_mutants.py --count 6 --seed 25 rtl/jv_recw.sv rtl/jv_intra.sv rtl/jv_intra_line.sv rtl/jv_intra_neighbors.sv rtl/jv_intra_pkg.sv rtl/jv_intra_pred.sv rtl/jv_intra_sad.sv rtl/jv_xfm_dequant.sv rtl/jv_xfm_idct.sv rtl/jv_xfm_inverse.sv
 
+The six mutants of the loss unit and the refresh band (M032 to M037) were drawn in one draw, once the suites md_link and band passed with the recovery RTL, with this command:
+
+.. code-block:: sh
+
+   python tools/draw_mutants.py --count 6 --seed 61 rtl/jv_md_loss.sv rtl/jv_md_band.sv
+
+New rows are numbered after the highest id in the table, because M027 left it. Each is caught by a unit suite. test_link_loss of md_link requires the report queue to drain within 20 (q + 1) cycles of the last transfer, the bound of section "Report queue and timing" of the specification with q at most four, so that M032, which takes a report in every cycle the queue has room, fails there rather than at the watchdog, after about eight minutes. M036 sets resend_o out of reset. jv_pack reads it only from a verdict on, after frame_begin_i has cleared it, so the fault shows only at the port of jv_md, and test_link_loss checks that resend_o and lost_hdr_o are low before the first frame.
+
 M015 and M018 were drawn before the script skipped checks. They sit in an assertion of jv_xfm and in the Kraft sum check of jv_huff_build, so the assertion that contains the fault is what fails.
 
 M026 changes the reset value of the flag in jv_intra_line that marks the line above as read. The flag is read only while the block engine is out of idle, and the engine leaves idle only at an MB start, which also clears the flag, so no test can see the fault. eqy starts its partitions from any state and cannot prove an equivalence that holds only from reset, so M026 is waived. dv/mutants/eqy/jv_intra_line_reset.sby proves from reset, by k-induction, that a copy of the mutated flag kept beside jv_intra equals the product's flag whenever the engine is out of idle (``sby -f jv_intra_line_reset.sby`` in that folder). ``make mutants`` accepts at most two waived mutants.
 
-The last full run of the table, with the link mode integrated, gave these results.
+The last full run of the table, with the link mode integrated, gave the first two rows below. The third row comes from a run of M032 to M037 alone with the recovery RTL.
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +150,11 @@ The last full run of the table, with the link mode integrated, gave these result
      - 5
      - 0
      - 1
+   * - M032 to M037
+     - 6
+     - 6
+     - 0
+     - 0
 
 Formal and coverage
 -------------------
