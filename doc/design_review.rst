@@ -97,7 +97,7 @@ Second review
      - A rejected link frame consumed the pending invalid rows and advanced the refresh records without coding anything.
      - high
      - Rejection is decided first, and pending rows, the forced-intra request and the refresh band change only for an accepted frame (specification, section "Link mode", subsection "Rules across frames").
-     - top_link: IntraRequests and BudgetBelowLimit (a rejected link frame leaves STATUS.REF_BUF and STATUS.INTRA_REQ unchanged and writes nothing), md_link: the region-check test (a rejected frame between a frame with marks and the next accepted one keeps the pending rows). The refresh band and the frame history are covered by top_recovery: DescriptorChanges (JPEG and rejected frames between link frames with reports pending, REFRESH_POS unchanged). The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
+     - top_link: IntraRequests and BudgetBelowLimit (a rejected link frame leaves STATUS.REF_BUF and STATUS.INTRA_REQ unchanged and writes nothing), md_link: the region-check test (a rejected frame between a frame with marks and the next accepted one keeps the pending rows). The refresh band and the frame history are covered by top_recovery: DescriptorChanges (a JPEG and a rejected link frame between link frames with report rows pending, REFRESH_POS checked after them). The JPEG side is covered by top_review: RejectedFrameKeepsState (the table set and frame numbering after a rejected frame follow the model).
    * - R2-3
      - A record without TLAST swallowed the next record, and every later record then counted as out of order.
      - high
@@ -162,22 +162,22 @@ The recovery section of the architecture was detailed against the link mode as b
      - A receiver cannot rebuild the refresh records, because it does not see the band, so it cannot know which intra MBs lack their left samples, and its intra prediction differs from the encoder's.
      - high
      - Every link frame header carries the left map of its frame, one bit per MB column, and the receiver takes left availability from it alone (specification, section "Packets").
-     - top_link and top_recovery (every header byte for byte against the model, whose receiver decodes from the map), band (the map against the unit's reference), the model's tests of the map.
+     - top_link: RefreshBandMaps (bands of 1, 2, 3 and 8 columns and a W = 0 frame, every header byte for byte against the model), top_recovery (every header's map against the testbench's own left rule, the receiver decoding from the map), band (the map against the unit's reference), pack: test_link_left_map.
    * - V-2
      - A report arriving in the frame-start cycle waits for the verdict, about 25 cycles later, so the first bound, counted from the transfer, could not hold (cycle model).
      - medium
      - The bound counts from the verdict for a report that arrives between a frame-start cycle and its verdict.
-     - top_recovery: the test of the bound from the verdict (test plan, section "Recovery"), the cycle model of make model.
+     - top_recovery: StartCycleBound (a report in the frame-start cycle, every MB whose header beat is accepted 20 cycles after the first sample beat or later avoiding the cleared rows), the cycle model of make model.
    * - V-3
      - The outcome of a report transferred in the cycle in which the frame-start condition is met was not stated (cycle model).
      - low
      - Such a report is taken after the frame's verdict, against the new frame when it is an accepted link frame.
-     - top_recovery: the test of the condition cycle (test plan, section "Recovery"), the cycle model of make model.
+     - top_recovery: ConditionCycleReport (placed with the new frame as entry 0), ReportPlacement (reports swept across the frame start), the cycle model of make model.
    * - V-4
      - After a lost header that carried a new set, an intra frame made by a size change codes its slices with that set, and the header report names a frame before the intra frame, so only the lost-header rule follows and the receiver cannot decode the intra frame (message model).
      - medium
      - A receiver conceals and reports as lost every slice on a set that it does not hold (specification, section "Recovery", subsection "Lost-header rule").
-     - top_recovery: the test of a lost set before an intra frame (test plan, section "Recovery"), the message model of make model.
+     - top_recovery: UnknownSetReports (a lost header with a new set, an intra frame by a size change, recovery through the receiver's slice reports), the message model of make model.
    * - V-5
      - Reports transferred each at the edge that ends the previous widening keep a widening in progress in every cycle, so a frame start that waits for the widening is held off indefinitely.
      - medium
