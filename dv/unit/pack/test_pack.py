@@ -998,6 +998,36 @@ def link_frame(rng, number, table_set, set_id, max_columns=5, max_rows=4, rows_p
                  rows_per_slice=rows_per_slice, set_id=set_id, default_set=link_default_set(), **options)
 
 
+async def run_header_plan(bench, rng, plan, ready_choices):
+    """Run link and JPEG frames of a header plan and return whether each accepted link header carried the set.
+
+    Each entry is (table set, identifier, set_changed_i, cycles from the verdict to resend_i or None, rejected,
+    JPEG frame).
+    """
+    carried = []
+    for number, (table_set, set_id, changed, resend, reject, jpeg) in enumerate(plan):
+        bench.ready_p = rng.choice(ready_choices)
+        bench.gap = rng.choice((0.0, 0.3))
+        if jpeg:
+            width, height = frame_geometry(rng, ref.CF_420, 3, 2)
+            symbols = random_symbols(rng, table_set, ref.mcu_rows(ref.CF_420, height),
+                                     ref.mcu_columns(ref.CF_420, width), 1, max_syms=3)
+            frame = Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols,
+                          set_id=set_id, set_changed=changed)
+        else:
+            frame = link_frame(rng, number, table_set, set_id, 3, 3, max_syms=4, reject=reject,
+                               set_changed=changed, resend=resend)
+        events = await bench.run_frame(frame)
+        bench.check_frame(frame, events)
+        if frame.link and not reject:
+            carried.append(frame.carry)
+            header = bench.packets[0][1]
+            assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
+            size = 141 + (412 if frame.carry else 0) + (ref.mcu_columns(ref.CF_420, frame.width) + 7) // 8 + 4
+            assert len(header) == size, f"frame {number}: {len(header)} header bytes, {size} expected"
+    return carried
+
+
 @cocotb.test()
 async def test_link_headers(dut):
     """Link frame headers with and without code lengths, across set changes, rejects and JPEG frames."""
@@ -1013,27 +1043,9 @@ async def test_link_headers(dut):
             (other, 2, False, False, True), (other, 2, False, False, False),
             (default, 0, True, False, True), (default, 0, False, False, False),
             (built, 255, True, False, False), (built, 255, False, False, False)]
-    carried = []
-    for number, (table_set, set_id, changed, reject, jpeg) in enumerate(plan):
-        bench.ready_p = rng.choice((1.0, 0.6))
-        bench.gap = rng.choice((0.0, 0.3))
-        if jpeg:
-            width, height = frame_geometry(rng, ref.CF_420, 3, 2)
-            symbols = random_symbols(rng, table_set, ref.mcu_rows(ref.CF_420, height),
-                                     ref.mcu_columns(ref.CF_420, width), 1, max_syms=3)
-            frame = Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols,
-                          set_id=set_id, set_changed=changed)
-        else:
-            frame = link_frame(rng, number, table_set, set_id, 3, 3, max_syms=4, reject=reject,
-                               set_changed=changed)
-        events = await bench.run_frame(frame)
-        bench.check_frame(frame, events)
-        if frame.link and not reject:
-            carried.append(frame.carry)
-            header = bench.packets[0][1]
-            assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
-            size = 141 + (412 if frame.carry else 0) + (ref.mcu_columns(ref.CF_420, frame.width) + 7) // 8 + 4
-            assert len(header) == size, f"frame {number}: {len(header)} header bytes, {size} expected"
+    plan = [(table_set, set_id, changed, None, reject, jpeg)
+            for table_set, set_id, changed, reject, jpeg in plan]
+    carried = await run_header_plan(bench, rng, plan, (1.0, 0.6))
     assert carried == [True, False, True, False, True, False, True, True, False], carried
 
 
@@ -1057,27 +1069,7 @@ async def test_link_resend(dut):
             (built, 6, False, 1, False, False), (built, 6, False, None, False, True),
             (built, 6, False, None, False, False), (built, 6, False, 0, False, False),
             (built, 6, False, 0, False, False)]
-    carried = []
-    for number, (table_set, set_id, changed, resend, reject, jpeg) in enumerate(plan):
-        bench.ready_p = rng.choice((1.0, 0.5))
-        bench.gap = rng.choice((0.0, 0.3))
-        if jpeg:
-            width, height = frame_geometry(rng, ref.CF_420, 3, 2)
-            symbols = random_symbols(rng, table_set, ref.mcu_rows(ref.CF_420, height),
-                                     ref.mcu_columns(ref.CF_420, width), 1, max_syms=3)
-            frame = Frame(number, ref.CF_420, width, height, table_set, random_qt(rng), symbols,
-                          set_id=set_id, set_changed=changed)
-        else:
-            frame = link_frame(rng, number, table_set, set_id, 3, 3, max_syms=4, reject=reject,
-                               set_changed=changed, resend=resend)
-        events = await bench.run_frame(frame)
-        bench.check_frame(frame, events)
-        if frame.link and not reject:
-            carried.append(frame.carry)
-            header = bench.packets[0][1]
-            assert header[140] == int(frame.carry), f"frame {number}: flag byte {header[140]}"
-            size = (557 if frame.carry else 145) + (ref.mcu_columns(ref.CF_420, frame.width) + 7) // 8
-            assert len(header) == size, f"frame {number}: {len(header)} header bytes, {size} expected"
+    carried = await run_header_plan(bench, rng, plan, (1.0, 0.5))
     assert carried == [True, True, False, True, False, True, False, True, False, True, False, True, True], carried
 
 
