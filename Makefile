@@ -61,6 +61,9 @@ formal:
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_refmap_cover jv_md_refmap.sby cover
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_decide_prove jv_md_decide.sby prove
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_decide_cover jv_md_decide.sby cover
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_band_prove jv_md_band.sby prove
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_band_wide jv_md_band.sby wide
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_band_cover jv_md_band.sby cover
 
 # Murphi models of recovery, outside CI; fails on an error, an unreached cover, a failed build or the time limit
 MODEL_TIME ?= 300
