@@ -64,6 +64,8 @@ formal:
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_band_prove jv_md_band.sby prove
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_band_wide jv_md_band.sby wide
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_band_cover jv_md_band.sby cover
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_loss_bmc jv_md_loss.sby bmc
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/jv_md_loss_cover jv_md_loss.sby cover
 
 # Murphi models of recovery, outside CI; fails on an error, an unreached cover, a failed build or the time limit
 MODEL_TIME ?= 300
