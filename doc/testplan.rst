@@ -161,7 +161,7 @@ Formal and coverage
 
 ``make formal`` runs SymbiYosys on three harnesses in formal/. The packer harness proves by bounded model checking to depth 16 that no payload bit is lost or invented (no_bit_lost_a), that a byte group never ends on 0xFF, and the packer's own assertions. The builder harness proves to depth 20, which holds one whole build, that the first codes follow the recurrence, that every length's last code fits its length and that count and base match a wide reference, which together make the code set prefix-free. The rate guard harness drives jv_md_guard with frames of up to three MCU columns and two MCU rows, any budget, code lengths of up to 16 bits in both table sets, and packer reports of D anywhere between the counted bits and their allowance. It checks the frame-start verdict, FB_BOUND, the lengths and fill cost handed to the bit counter and every MCU decision against a reference written from section "Rate guard" of the specification. The first frame starts in the cycle after reset. The check task allows any timing of results, reports and commits and proves to depth 40, which holds the frame-start check and the first MCU. The prove task takes every result and commit as early as the guard allows and proves to depth 48, which holds the first three MCUs of a slice, the third decided on a reported D. Both show that each decision equals the specification's, that U + c + (n - 1) F <= B holds for the chosen cost, and that B - U < n F never occurs in an admitted frame, so the fallback is never forced. The cover task reaches a rejected frame, fill, abort and fallback MCUs, a second slice, and coded and fallback MCUs from the third of a slice on within depth 48. Larger frames, MCUs past the third of a slice, a second frame after an accepted one and a reset during operation are left to simulation. The region harness proves by k-induction at depth 4 that jv_md_refmap allows skip and inter exactly when every MB row that the clamped prediction reads is valid, for up to 136 rows, any vertical vector, marks from all three sources in every cycle and resets at any time, and that the map and pending rows follow the rebuild rule of section "Reference map and region checks" of the specification. The link budget harness drives jv_md_decide with jv_md_frame for frames of up to three MB columns and three rows, both table sets free, any region-check results and candidate bit counts up to their bound, and proves by k-induction at depth 4 that every committed MB keeps U + b + (n - 1) F within BUDGET - 135, that SLICE_BITS equals U and that each slice keeps one set. Both checkers are bound into md_link and every top-level suite, so their properties also run as concurrent assertions in simulation. The harnesses above also run under ``make test`` as a formal suite, with random legal inputs and its assumptions checked as assertions. 
 
-The refresh band harness drives jv_md_band at COLS = 4 (task prove) and COLS = 6 (task wide) with any sequence of accepted link frames, intra or not, of any REFRESH.COLUMNS including 0, a frame size that changes only at an intra frame, and column checks with any horizontal vector. Its checker keeps R_ref and R_cur of every column as 10-bit sequence numbers, the band's first column p and the sequence number, as section "Recovery", subsection "Refresh band" of the specification gives them. Both tasks prove by k-induction at depth 8, in 7 s and 15 s, that chk_skip_ok_o and chk_inter_ok_o equal the column rule over the luma columns clamped at both edges, that left_ok_o and left_map_o equal the left rule, and that band_o carries p and the sequence number. The induction holds because the records of the frame's columns lag the sequence number by at most one sweep of the band. The sequence number keeps its full width, because SEQ_W is a package constant. The loss harness drives jv_md_loss at ROWS = 6 with JPEG, rejected and accepted link frames of any size, slice rows and vertical range, and with one report at a time of any frame number, slice and header flag. Its checker keeps the history of section "Recovery" and places and widens each report as subsections "Placing a report" and "Widening" give it. Task bmc shows by bounded model checking to depth 16 that clear_o and mark_o carry exactly the rows A and B of a slice report, and the slice rows of one on the current frame, once per report and only when the report calls for them. Depth 16 holds a widening through one earlier frame, and the cover task reaches a widening from entry 4 at step 26. Queued reports and deeper widenings are left to simulation. The range is held below 2^ROW_W rows, because the unit keeps it in a row-sized field (a ROWS below 16 would wrap a range of 16 rows), and at ROWS = 6 every range from 5 rows up widens alike.
+The refresh band harness drives jv_md_band at COLS = 4 (task prove) and COLS = 6 (task wide) with any sequence of accepted link frames, intra or not, of any REFRESH.COLUMNS including 0, a frame size that changes only at an intra frame, and column checks with any horizontal vector. Its checker keeps R_ref and R_cur of every column as 10-bit sequence numbers, the band's first column p and the sequence number, as section "Recovery", subsection "Refresh band" of the specification gives them. Both tasks prove by k-induction at depth 8, in 7 s and 15 s, that chk_skip_ok_o and chk_inter_ok_o equal the column rule over the luma columns clamped at both edges, that left_ok_o and left_map_o equal the left rule, and that band_o carries p and the sequence number. The induction holds because the records of the frame's columns lag the sequence number by at most one sweep of the band. The sequence number keeps its full width, because SEQ_W is a package constant. The loss harness drives jv_md_loss at ROWS = 6 with JPEG, rejected and accepted link frames of any size, slice rows and vertical range, and with one report at a time of any frame number, slice and header flag. Its checker keeps the history of section "Recovery" and places and widens each report as subsections "Placing a report" and "Widening" give it. Task bmc shows by bounded model checking to depth 16, in 158 s, that clear_o and mark_o carry exactly the rows A and B of a slice report, and the slice rows of one on the current frame, once per report and only when the report calls for them. Depth 16 holds a widening through one earlier frame, and the cover task reaches a widening from entry 4 at step 26 in 48 s. Queued reports and deeper widenings are left to simulation. The range is held below 2^ROW_W rows, because the unit keeps it in a row-sized field (a ROWS below 16 would wrap a range of 16 rows), and at ROWS = 6 every range from 5 rows up widens alike.
 
 ``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review, top_cover, top_link and top_link_err, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches, when an exclusion matches no point, when a line-range exclusion matches a point that ran, or when a listed suite is missing. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU grayscale frame and a link pair of 2 x 2 MBs, an intra frame and a predicted frame with skip, inter and intra MBs, must match the model, the pair with its reference writes.
 
