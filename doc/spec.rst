@@ -535,7 +535,7 @@ A receiver that gets a slice packet naming a set that it does not hold must conc
 Refresh band
 ^^^^^^^^^^^^
 
-REFRESH.COLUMNS gives the band width W in MB columns, and W = 0 turns refresh off. Every accepted link frame takes a sequence number, one more than that of the previous accepted link frame, starting from 1 after reset and wrapping at 2^10. Every MB column x has two refresh records, R_ref(x) as of the reference frame and R_cur(x) as of the current frame, both 0 after reset. A record a is no older than a record b when (a - b) mod 2^10 is below 2^9. No record falls 2^9 frames behind another, because every column is refreshed at least once in every 256 accepted link frames with W > 0.
+REFRESH.COLUMNS gives the band width W in MB columns, and W = 0 turns refresh off. Every accepted link frame takes a sequence number, one more than that of the previous accepted link frame, starting from 1 after reset and wrapping at 2^10. Every MB column x has two refresh records, R_ref(x) as of the reference frame and R_cur(x) as of the current frame, both 0 after reset. A record a is no older than a record b when (a - b) mod 2^10 is below 2^9. No record that the column or left rule reads in a frame falls 2^9 frames behind another, because every column of the frame is refreshed at least once in every 256 accepted link frames with W > 0. Columns outside a frame that has become smaller may fall further behind, and the intra frame of the next size change sets them again before any rule reads them.
 
 At the verdict of an accepted link frame with sequence number n, every R_ref(x) takes R_cur(x), and then R_cur(x) takes n for every column of the band. The band is
 
