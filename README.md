@@ -58,7 +58,7 @@ make lint elab test mutants
 | mutants | each mutant of dv/mutants/table.tsv on a copy of rtl/ against its catching test |
 | test-long | full 4096x2176 JPEG frames, a 1920x1080 link frame pair and drop and refresh on 1920x1080 frames, outside CI |
 | model | the two Murphi protocol models of recovery in rumur, outside CI |
-| formal | SymbiYosys proofs of the packer, the canonical code assignment, the rate guard's budget in both modes and the reference map with its region checks, outside CI |
+| formal | SymbiYosys proofs of the packer, the canonical code assignment, the rate guard's budget in both modes, the reference map with its region checks, the refresh band and the widening of loss reports, outside CI |
 | coverage | line and branch coverage of the RTL under the top-level suites, with reasoned exclusions, outside CI |
 | synth | synthesis and timing before placement at the slow and fast ASAP7 corners, outside CI |
 | pnr | unit-by-unit layout to routing and final report at the slow and fast corners, outside CI |
@@ -86,6 +86,8 @@ make lint elab test mutants
 | drop and refresh on 1920x1080, W = 16 and 24 | ceil(columns / W) + 1 = 9 and 6 | not run | test-long (top_recovery_full_frame) |
 | loss report applied, from its transfer with the queue empty, for a report on the current frame and on history entries 1 to 4 | within 16 cycles of the start of its widening, a frame start delayed by at most one widening | 4, 6, 9, 12 and 15 cycles | test (md_link: test_link_loss) |
 | protocol models of recovery, states and run time on two threads | under five minutes each | message model 3,728,281 states in 110 s (taint) and 1,133,485 in 44 s (convergence), cycle model 2,207,324 in 35 s, no error or deadlock | model |
+| refresh band: column rule with edge clamping, left rule and left map exact | proved | k-induction at depth 8, 4 and 6 MB columns, 7 s and 15 s | formal |
+| rows A and B of a slice report equal the widening rule for any history | proved | bounded, depth 16 at 6 MB rows, 158 s | formal |
 | reference map and region checks exact, with the pending and rebuild rules | proved | k-induction at depth 4, up to 136 MB rows, under 20 s | formal |
 | every link MB within U + b + (n - 1) F <= BUDGET - 135 | proved | k-induction at depth 4, frames up to 3 x 3 MBs, 3 minutes | formal |
 | fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
@@ -166,7 +168,8 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 
 ## Known issues
 
-- make formal does not cover recovery yet. The reference-map proof runs with the live clears and the pending marks of loss reports as free inputs, and the placement and widening of reports, the refresh records, the column rule and the left map are checked by assertions and by the unit and top-level suites in simulation only. The recovery checkers are not bound into every top-level suite.
+- make formal covers recovery in part. The refresh band's column rule, left rule and left map are proved by k-induction at 4 and 6 MB columns, and the rows A and B of a slice report are proved only to depth 16 at 6 MB rows, which reaches a widening through one earlier frame, with one report at a time. The reference-map proof takes the live clears and pending marks of loss reports as free inputs. The placement of reports against the queue and the frame start is checked by assertions and by the unit and top-level suites in simulation only, and the band and loss checkers are not bound into the top-level suites. These proofs were run alone at 2f3695b, not as part of a whole make formal run.
+- jv_md_loss holds the vertical range of a history entry in a field as wide as a row index, so a build with ROWS below 16 would cut a range of 16 MB rows. The block's ROWS of 136 leaves the field wide enough, and the loss proof at 6 rows keeps the range below 2^ROW_W rows.
 - The drop-and-refresh target is measured on 80x32 frames under make test. The 1920x1080 run (top_recovery_full_frame, make test-long) is written and was not run, and the link-mode cycle figure with refresh on and reports arriving on 1920x1080 was not measured.
 - The specification bounds the cycle after which a report is seen only loosely, 20 (q + 1) cycles with q reports ahead. top_recovery compares streams byte for byte only where a report is taken while the pipeline is idle, and elsewhere checks the recovery rules on every MB. The bound with one to three reports ahead while MBs are decided, an age reaching 2^15, and the set of a slice emitted empty under the lost-header rule have no test at the ports (test plan, section "Recovery").
 - The refresh records are compared modulo 2^10 and the left rule is kept as one bit per column, both exact only because no record falls 2^9 frames behind another, which holds because every size change is coded as an intra frame.
