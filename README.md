@@ -91,7 +91,7 @@ make lint elab test mutants
 | reference map and region checks exact, with the pending and rebuild rules | proved | k-induction at depth 4, up to 136 MB rows, under 20 s | formal |
 | every link MB within U + b + (n - 1) F <= BUDGET - 135 | proved | k-induction at depth 4, frames up to 3 x 3 MBs, 3 minutes | formal |
 | fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
-| mutants | all killed or proved equivalent, at most two waived | 35 of 36 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof (the six rows of the loss and band units, M032 to M037, run alone) | mutants |
+| mutants | all killed or proved equivalent, at most two waived | 35 of 36 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof (.ci/run at df60cc4) | mutants |
 | line and branch coverage, top_regs, top_frames, top_review, top_cover, top_link and top_link_err | 90% each | 99.95% of lines and 99.30% of branches after exclusions, 98.68% and 98.82% before (commit c78c051) | coverage |
 | gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met at 2af8987: outputs known from reset, a grayscale frame and a link pair (an intra and a predicted frame of 2 x 2 MBs with skip, inter and intra MBs) equal to the model, with the link pair's reference writes | gatesim |
 
