@@ -173,7 +173,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - The drop-and-refresh target is measured on 80x32 frames under make test. The 1920x1080 run (top_recovery_full_frame, make test-long) is written and was not run, and the link-mode cycle figure with refresh on and reports arriving on 1920x1080 was not measured.
 - The specification bounds the cycle after which a report is seen only loosely, 20 (q + 1) cycles with q reports ahead. top_recovery compares streams byte for byte only where a report is taken while the pipeline is idle, and elsewhere checks the recovery rules on every MB. The bound with one to three reports ahead while MBs are decided, an age reaching 2^15, and the set of a slice emitted empty under the lost-header rule have no test at the ports (test plan, section "Recovery").
 - The refresh records are compared modulo 2^10 and the left rule is kept as one bit per column, both exact only because no record falls 2^9 frames behind another, which holds because every size change is coded as an intra frame.
-- top_recovery takes about 14 minutes of simulation on a loaded machine, more than the 10 minutes aimed at for a suite.
+- top_recovery took 1,206 s in .ci/run at df60cc4 on a machine loaded by two layouts, more than the 10 minutes aimed at for a suite.
 - The Murphi models leave out JPEG and rejected frames in the taint run, reports and header drops in the convergence run, and changes of size, VRANGE, SLICE.ROWS and W, parity and write errors, reset and the set identifier wrap in both (test plan, section "Protocol models").
 - After a parity error on MB data, the first slice that uses the default set depends on the timing of the pipeline, as the specification allows. The test top_link_err: ParityMbData requires the switch by the first slice that starts at least 8 MBs after the failing look-up, a bound taken from the depth of the pipeline rather than from the specification.
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
