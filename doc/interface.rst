@@ -245,7 +245,7 @@ The write master is used by link frames only, as given in section "Reference wri
 Loss reports
 ------------
 
-A loss report names the frame number and slice index of a slice packet that the receiver lost, or with ``loss_header_i`` high the frame number of a lost frame-header packet, whose slice index is then ignored. Every accepted report raises EVENT.LOSS and counts in CNT_LOSS at the edge that transfers it. Reports wait in a queue of four entries, and ``loss_ready_o`` is low while the queue is full. The block takes one report at a time and applies it within 16 cycles, as given in "Joist-VENC specification", section "Recovery", which also gives every outcome and its order against frame starts. STATUS.LOSS_BUSY is 1 from the edge that transfers a report until the edge at which the last report in the queue has been applied.
+A loss report names the frame number and slice index of a slice packet that the receiver lost, or with ``loss_header_i`` high the frame number of a lost frame-header packet, whose slice index is then ignored. Every accepted report raises EVENT.LOSS and counts in CNT_LOSS at the edge that transfers it. Reports wait in a queue of four entries, and ``loss_ready_o`` is low while the queue is full. The block takes one report at a time and applies it within 16 cycles, as given in "Joist-VENC specification", section "Recovery", which also gives every outcome and its order against frame starts. The report being widened holds no queue entry. STATUS.LOSS_BUSY is 1 from the edge that transfers a report until the edge at which the last report in the queue has been applied.
 
 Reset
 -----
@@ -355,7 +355,7 @@ Once reset has ended, a header beat is accepted whenever no earlier header is he
 
 A frame starts in the cycle after the first cycle in which a header with sof set is accepted or held, STATUS.FRAME_OPEN and STATUS.BUILD_BUSY are both low, and no loss report is being widened (specification, section "Recovery"). That next cycle is the frame-start cycle. STATUS.FRAME_OPEN rises in it, and at its end the registers are copied into the frame's shadow and FRAME_NUM takes the frame's number. The records of the frame, the first one included, are checked against the shadow once the frame-start check of the specification, section "Rate guard", has passed, so the first sample beat is accepted only after that check. A header without sof that arrives before the first frame after reset, after the last MCU position of its frame, or after its frame was rejected or ended by a parity error, is accepted and its record discarded at once.
 
-While the next MCU position of the open frame is the last of its slice, no beat is accepted, other than the remaining beats of a record already being discarded, until the frame-header packet has left, every earlier MCU of the frame has passed the mode decision, and at most one of them is still being turned into symbols. The whole record is held, not only its last beat, because a short record can end on any beat. This gate keeps the time from the acceptance of a slice's last record to its TLAST within the target of 1,200 cycles, which ``make test`` checks in the suites top_regs and top_review.
+While the next MCU position of the open frame is the last of its slice, no beat is accepted, other than the remaining beats of a record already being discarded, until the frame-header packet has left, every earlier MCU of the frame has passed the mode decision, and at most one of them is still being turned into symbols. The whole record is held, not only its last beat, because a short record can end on any beat. This gate keeps the time from the edge that accepts the TLAST beat of a slice's last record to the slice's TLAST, with ``bs_tready_i`` high, within the target of 1,200 cycles, which ``make test`` checks in the suites top_regs and top_review.
 
 Bitstream packets
 -----------------
@@ -600,7 +600,7 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
      - SLICE_BITS
      - RO
      - 0x00000000
-     - counted bits of the last slice that the mode decision finished
+     - counted bits of the last slice that the mode decision finished, a slice ended early or emitted empty included, 0 for an empty one
    * - 0x084
      - SLICE_BYTES
      - RO
@@ -742,7 +742,7 @@ A QT write holds PREADY low while the block computes the entry's reciprocal, and
    * - FRAME_NUM
      - 15:0
      - FRAME_NUM
-     - taken at every frame start, rejected frames included, from 0 after reset, wrapping at 16 bits
+     - taken at every frame start, rejected frames included, as one more than the previous frame's number and wrapping at 16 bits, 0 for the first frame after reset
 
 Writes to CTRL, SIZE, SLICE, BUDGET, LAMBDA, REFRESH, VRANGE and the four REF_* registers take effect at the next frame start, when they are copied into the frame's shadow. A frame whose shadowed values are out of range is rejected as given in the specification, section "Frames and slices". Counters saturate at 0xFFFFFFFF. SLICE_BITS excludes stuffing, padding and markers, and is exact only for frames that are not ended by a parity error.
 
@@ -759,10 +759,10 @@ Events and interrupt
      - set when
    * - 0
      - SHORT_REC
-     - a record ended before its last beat
+     - a record checked for its length ended before its last beat
    * - 1
      - LONG_REC
-     - a record did not end on its last beat
+     - a record checked for its length did not end on its last beat
    * - 2
      - ORDER
      - a record's address was not the next MCU position of the open frame

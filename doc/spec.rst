@@ -84,7 +84,7 @@ Five tables are kept: luma DC, luma AC, chroma DC, chroma AC and the link mode's
 
 The built-in default set is the set of example tables of T.81 Annex K (tables K.3 to K.6). Its side table codes symbol s as the 7-bit value s. The default set is current after reset.
 
-A frame whose shadowed CTRL.ADAPT is set counts its symbols into one histogram bank, one count per symbol of each table, saturating at 2^24 - 1. A frame with ADAPT clear is not counted, so the counts of a build always come from exactly one frame. At the end of a frame whose shadowed CTRL.ADAPT is set, jv_huff swaps the banks and builds all five tables from the finished bank, and the next frame does not start until the build is over. The build works per table as follows.
+A frame whose shadowed CTRL.ADAPT is set counts its symbols into one histogram bank, one count per symbol of each table, saturating at 2^24 - 1. A frame with ADAPT clear is not counted, so the counts of a build always come from exactly one frame. At the end of a frame whose shadowed CTRL.ADAPT is set, jv_huff swaps the banks and builds all five tables from the finished bank, and the next frame does not start until the build is over. A rejected frame counts nothing and starts no build. The build works per table as follows.
 
 1. Every symbol of the alphabet gets the weight of its count plus one, and a pseudo-symbol of weight 0 is added.
 2. The n leaves (alphabet plus pseudo-symbol) are sorted by ascending weight. Leaves of equal weight are in ascending symbol value, and the pseudo-symbol comes first.
@@ -126,7 +126,7 @@ F is that of the frame's set. A fill MCU is coded as such whatever the guard say
 Errors
 ------
 
-jv_mbuf knows the next MCU position P of the open frame. A record whose address equals P is stored, and a job for P is issued. A short record (TLAST before its last beat) or an overlong one (no TLAST on its last beat, excess beats consumed up to TLAST) raises SHORT_REC or LONG_REC and becomes a fill MCU. A record whose address lies ahead of P in raster order inside the frame raises ORDER, fill MCUs are issued for the positions it skipped, and the record is then taken at its own address. A record behind P or outside the frame raises ORDER and is discarded. A record without sof that arrives while no frame is running, because it follows the frame's last position, precedes the first frame after reset or belongs to a rejected or aborted frame, is discarded with EXTRA_REC.
+jv_mbuf knows the next MCU position P of the open frame. A record whose address equals P is stored, and a job for P is issued. A short record (TLAST before its last beat) or an overlong one (no TLAST on its last beat, excess beats consumed up to TLAST) raises SHORT_REC or LONG_REC and becomes a fill MCU. A record whose address lies ahead of P in raster order inside the frame raises ORDER, fill MCUs are issued for the positions it skipped, and the record is then taken at its own address. A record behind P or outside the frame raises ORDER and is discarded. A record discarded with ORDER raises no other event, whatever its length, and a record taken at its own address after a gap is checked for its length as one at P. A record without sof that arrives while no frame is running, because it follows the frame's last position, precedes the first frame after reset or belongs to a rejected or aborted frame, is discarded with EXTRA_REC.
 
 A start-of-frame record always closes the open frame. If positions remain, jv_mbuf raises CUT_SHORT and issues fill MCUs for them, so every restart interval stays exact and the frame ends with EOI. The record then waits as the start of the next frame.
 
@@ -461,7 +461,7 @@ The slice rows of slice s of an entry are the rows s S to min(s S + S - 1, R - 1
 Placing a report
 ^^^^^^^^^^^^^^^^
 
-A report names a frame f, a slice s and a header flag. FRAME_NUM counts every frame start and wraps at 16 bits, so the report is placed by its distance d = (FRAME_NUM - f) mod 2^16, with FRAME_NUM the number of the frame started last, and an entry of age e is frame f when d = e. The first matching row of the table below decides the outcome, in which the oldest entry is the oldest one that is not too old.
+A report names a frame f, a slice s and a header flag. Frame numbers advance by one at every frame start and wrap at 16 bits, so the report is placed by its distance d = (FRAME_NUM - f) mod 2^16, with FRAME_NUM the number of the frame started last, and an entry of age e is frame f when d = e. The first matching row of the table below decides the outcome, in which the oldest entry is the oldest one that is not too old.
 
 .. list-table::
    :header-rows: 1
@@ -519,7 +519,7 @@ A is the result after widening through entry 1, the rows of the current referenc
 Report queue and timing
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-Reports wait in a queue of four, and loss_ready_o is low while it is full. The block takes the report at the head of the queue, and places and widens it against the history as it stands at that moment, in a cycle in which no other report is being widened and no frame is between its frame-start cycle and its verdict. The widening ends within 16 cycles of the cycle in which it begins, and at the edge that ends it the live map, the pending rows, the intra request and the lost-header rule take its outcome. A region check that begins after that edge sees it.
+Reports wait in the queue given in "Joist-VENC interface", section "Loss reports". The block takes the report at the head of the queue, and places and widens it against the history as it stands at that moment, in a cycle in which no other report is being widened and no frame is between its frame-start cycle and its verdict. The widening ends within 16 cycles of the cycle in which it begins, and at the edge that ends it the live map, the pending rows, the intra request and the lost-header rule take its outcome. A region check that begins after that edge sees it.
 
 A frame start waits while a widening is in progress, and never for the queue. After each widening one cycle passes in which no report is taken, so a frame-start condition that is met while reports keep arriving waits for at most one widening. Once the frame-start condition has been met, no report is taken in a later cycle until the frame's verdict. A report whose transfer completes in the cycle in which the condition is met, or later, is therefore taken after the frame's verdict, against the frame as entry 0 when the frame is an accepted link frame, and against the history from before otherwise. When the queue is empty and no widening is in progress, a report is taken in the cycle after its transfer, so a report whose transfer completes before the cycle in which the frame-start condition is met is taken against the history from before the frame, and the frame start waits for its widening.
 
