@@ -74,7 +74,7 @@ First review
      - Budgets that were recomputed and hold: the build at one merge step per cycle, output bandwidth with stuffing, the link average and the intra chain.
      - none
      - none needed
-     - huff: build cycles (17,055 for the five tables, 32,795 for five 163-leaf tables, target 40,000), pack: test_throughput (55.9 bits per cycle of stuffed output sustained), intra: the chain time (51 cycles per luma block against 64), top_link: CyclesPerMb (at most 441.9 cycles per MB with the table build on a 16x6-MB frame, against 450). The full 1920x1080 figure is measured by top_link_full_frame under make test-long.
+     - huff: build cycles (17,055 for the five tables, 32,795 for five 163-leaf tables, target 40,000), pack: test_throughput (55.9 bits per cycle of stuffed output sustained), intra: the chain time (51 cycles per luma block against 64), top_link: CyclesPerMb (the slowest 16x6-MB link frame's cycles per MB plus BUILD_CYCLES over the 8,160 MBs of a 1920x1080 frame, asserted at most 450). top_link_full_frame asserts the same on a 1920x1080 pair under make test-long.
 
 Second review
 -------------

@@ -65,7 +65,7 @@ Suites
      - the harness assertions and assumptions under random legal inputs for several thousand cycles
    * - top_link
      - LinkSequences, VectorsPastEdges, FallbackFromFirstMb, BudgetBelowLimit, QuantEntryOne, IntraRequests, LinkSliceLatency, CountedBits, CyclesPerMb, ExtremeResiduals, LastMbBudget, WriteErrors, LinkRecordErrors, ResetMidLinkFrame, FrameDoneTiming, HeaderOnlyRecords, VectorExtremes, SetsFromJpegFrames, RejectionsKeepState, RefreshBandMaps
-     - link sequences of three sizes with panning, still and fresh content and pauses on every port, every MB type and intra mode decided, vectors past every frame edge and beyond VRANGE, a budget at the frame-start limit that makes every MB a fallback and one below it that is rejected, an entry of 1 in either table of the frame's bank, intra frames after reset and after a size change but not after JPEG frames or a rejected frame, the DR-1 latency with all-nonzero MBs, SLICE_BITS across changing vector predictors, cycles per MB, residuals of plus and minus 255 at entries of 2, a budget that the last MB's cost decides, write error responses, record errors, a reset with writes outstanding, FRAME_DONE after the later of the last beat and the last write response, header-only records at slice and frame ends, in an ended slice and after the last position, vector differences of plus and minus 510 and vectors at and past VRANGE with equal-cost ties, reference addresses above 2^36, table sets installed by JPEG frames between link frames with the admission limit on the larger fallback bound, and invalid rows kept over eight rejected link frames and a JPEG frame, and refresh bands of 1, 2, 3 and 8 columns with W = 0 between them, whose header left maps and intra left samples must match the model
+     - link sequences of three sizes with panning, still and fresh content and pauses on every port, every MB type and intra mode decided, vectors past every frame edge and beyond VRANGE, a budget at the frame-start limit that makes every MB a fallback and one below it that is rejected, an entry of 1 in either table of the frame's bank, intra frames after reset and after a size change but not after JPEG frames or a rejected frame, the DR-1 latency with all-nonzero MBs, SLICE_BITS across changing vector predictors, cycles per MB without backpressure with the slowest of an intra and three predicted 256x96 frames plus BUILD_CYCLES over the 8,160 MBs of a 1920x1080 frame asserted at most 450, residuals of plus and minus 255 at entries of 2, a budget that the last MB's cost decides, write error responses, record errors, a reset with writes outstanding, FRAME_DONE after the later of the last beat and the last write response, header-only records at slice and frame ends, in an ended slice and after the last position, vector differences of plus and minus 510 and vectors at and past VRANGE with equal-cost ties, reference addresses above 2^36, table sets installed by JPEG frames between link frames with the admission limit on the larger fallback bound, and invalid rows kept over eight rejected link frames and a JPEG frame, and refresh bands of 1, 2, 3 and 8 columns with W = 0 between them, whose header left maps and intra left samples must match the model
    * - top_link_err
      - AxiWriteErrors, RegionEdges, ShortAndLongRecords, MisplacedRecords, CutShortLink, ParityMbData, ParityLinkHeader, HeaderOnlyInEndedSlice, ResetMidLinkTraffic
      - SLVERR and DECERR on luma and chroma tiles with AXI_ERR, its counter and irq_o, stray responses, vectors past every edge and corner and of 16 rows and more against invalid rows at and off the edges, clamped vectors that must stay allowed, short and overlong records at the first, a middle and the last MB of a slice and the last MB of the frame, records ahead across none, one and two slice boundaries, behind and outside the frame, frames cut short mid-slice and at a slice boundary, parity errors on luma look-ups in the first slice and side look-ups in the last, a parity error while the frame header reads the code lengths, header-only records among the rest of an ended slice, at the first MB of the next slice and as the last record of the frame, and resets with AW, W or B pending while records are accepted and the output is held, with the first transfer on every port after each reset
@@ -77,7 +77,7 @@ Suites
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI
    * - top_link_full_frame
      - FullFrameLinkPair
-     - an intra and a predicted 1920x1080 link frame with adaptation, checked like every link frame, and the average cycles per MB including the table build against 450 (DR-12), under ``make test-long`` outside CI
+     - an intra and a predicted 1920x1080 link frame with adaptation, checked like every link frame, and each frame's cycles plus its table build over its 8,160 MBs asserted at most 450 per MB (DR-12), under ``make test-long`` outside CI
    * - top_recovery_full_frame
      - DropAndRefresh1080
      - drop and refresh on 1920x1080 frames in four-row slices for W of 16 and 24, under ``make test-long`` outside CI

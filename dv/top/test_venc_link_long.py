@@ -20,17 +20,23 @@ class FullFrameLinkPair(LinkTest):
         columns, rows = mb_grid(width, height)
         scene = LinkScene(width, height, self.np_rng, pan=(3, -2), fresh=40)
         layout = layout_for(columns, rows, self.rng)
-        worst = 0
+        misses = []
         for number in range(2):
             spec = LinkSpec(width, height, scene.frame(number), rows_per_slice=4, adapt=1, lambda_=400,
                             layout=layout)
             self.build_records(spec)
             outcome = await self.link_frame(spec, f"1080p frame {number}")
+            kind = "intra" if outcome.result.intra_frame else "predicted"
+            assert outcome.result.intra_frame == (number == 0), f"1080p frame {number} is {kind}"
+            cycles = outcome.end - outcome.start
             build = await self.read_reg(regs.BUILD_CYCLES)
-            per_mb = (outcome.end - outcome.start + build) / (columns * rows)
-            kind = "intra" if number == 0 else "predicted"
-            self.metric(f"link_cycles_per_mb_1080p_{kind}", round(per_mb, 1), "cycles", CYCLES_PER_MB_TARGET, "<=")
-            worst = max(worst, per_mb)
+            assert build > 0, f"1080p frame {number}: BUILD_CYCLES is 0 after an adaptive frame"
+            average = (cycles + build) / (columns * rows)
+            self.logger.info(f"1080p frame {number} {kind}: {cycles} cycles and {build} build cycles")
+            self.metric(f"link_cycles_per_mb_1080p_{kind}", round(average, 1), "cycles", CYCLES_PER_MB_TARGET, "<=")
+            if average > CYCLES_PER_MB_TARGET:
+                misses.append(f"{kind} frame {average:.1f} cycles per MB ({cycles} frame cycles plus {build} build "
+                              f"cycles over {columns * rows} MBs)")
             await self.check_events()
         self.logger.info(f"decisions: {self.coverage.summary()}")
-        assert worst <= CYCLES_PER_MB_TARGET, f"{worst:.1f} cycles per MB, target {CYCLES_PER_MB_TARGET}"
+        assert not misses, f"{'; '.join(misses)}, limit {CYCLES_PER_MB_TARGET}"
