@@ -18,9 +18,9 @@ cover: timeout 600
 smtbmc bitwuzla
 
 [script]
-prove: read_slang --single-unit -D FORMAL -G COLS=4 jv_pkg.sv jv_md_band.sv jv_md_band_check.sv jv_md_band_fv.sv --top jv_md_band_fv
-wide: read_slang --single-unit -D FORMAL -G COLS=6 jv_pkg.sv jv_md_band.sv jv_md_band_check.sv jv_md_band_fv.sv --top jv_md_band_fv
-cover: read_slang --single-unit -D FORMAL -G COLS=4 jv_pkg.sv jv_md_band.sv jv_md_band_check.sv jv_md_band_fv.sv --top jv_md_band_fv
+prove: read_slang --single-unit -D FORMAL -G COLS=4 jv_pkg.sv jv_md_band.sv jv_md_answer_check.sv jv_md_band_check.sv jv_md_band_fv.sv --top jv_md_band_fv
+wide: read_slang --single-unit -D FORMAL -G COLS=6 jv_pkg.sv jv_md_band.sv jv_md_answer_check.sv jv_md_band_check.sv jv_md_band_fv.sv --top jv_md_band_fv
+cover: read_slang --single-unit -D FORMAL -G COLS=4 jv_pkg.sv jv_md_band.sv jv_md_answer_check.sv jv_md_band_check.sv jv_md_band_fv.sv --top jv_md_band_fv
 prep -top jv_md_band_fv
 
 [files]
@@ -28,5 +28,6 @@ prep -top jv_md_band_fv
 ../rtl/jv_pkg.sv
 ../rtl/jv_md_band.sv
 jv_fv.svh
+jv_md_answer_check.sv
 jv_md_band_check.sv
 jv_md_band_fv.sv

@@ -97,17 +97,8 @@ module jv_md_band_check
   end
 
   // request, read against the records one cycle later
-  logic request_q;
   logic [MCU_W-1:0] request_x_q;
   logic signed [MV_W-1:0] request_mv_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_q <= 1'b0;
-    end else begin
-      request_q <= chk_valid_i;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (chk_valid_i) begin
@@ -196,51 +187,19 @@ module jv_md_band_check
     left_answer_q <= left_asked;
   end
 
-  // expectation carried to the answer
-  logic answer_due;
-  logic answer_skip;
-  logic answer_inter;
-
-  if (LATENCY > 1) begin : g_delay
-    logic [LATENCY-2:0] due_q;
-    logic [LATENCY-2:0] skip_q;
-    logic [LATENCY-2:0] inter_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        due_q <= '0;
-      end else begin
-        due_q[0] <= request_q;
-        for (int k = 1; k < LATENCY - 1; k++) begin
-          due_q[k] <= due_q[k-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      skip_q[0]  <= skip_expected;
-      inter_q[0] <= inter_expected;
-      for (int k = 1; k < LATENCY - 1; k++) begin
-        skip_q[k]  <= skip_q[k-1];
-        inter_q[k] <= inter_q[k-1];
-      end
-    end
-
-    assign answer_due   = due_q[LATENCY-2];
-    assign answer_skip  = skip_q[LATENCY-2];
-    assign answer_inter = inter_q[LATENCY-2];
-  end else begin : g_direct
-    assign answer_due   = request_q;
-    assign answer_skip  = skip_expected;
-    assign answer_inter = inter_expected;
-  end
-
-  // one answer per request, in order
-  `JV_CHECK(answer_count_a, result_valid_i == answer_due)
-
-  // exact checks: the column rule over the clamped luma columns
-  `JV_CHECK(skip_exact_a, !result_valid_i || skip_ok_i == answer_skip)
-  `JV_CHECK(inter_exact_a, !result_valid_i || inter_ok_i == answer_inter)
+  // answers by the column rule over the clamped luma columns
+  jv_md_answer_check #(
+      .LATENCY(LATENCY)
+  ) u_answer_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (chk_valid_i),
+      .skip_expected_i (skip_expected),
+      .inter_expected_i(inter_expected),
+      .result_valid_i  (result_valid_i),
+      .skip_ok_i       (skip_ok_i),
+      .inter_ok_i      (inter_ok_i)
+  );
 
   // exact left rule, asked and as the header map
   `JV_CHECK(left_exact_a, !left_due_q || left_ok_i == left_answer_q)

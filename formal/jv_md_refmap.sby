@@ -14,7 +14,7 @@ cover: timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang --single-unit -D FORMAL jv_pkg.sv jv_md_refmap.sv jv_md_refmap_check.sv jv_md_refmap_fv.sv --top jv_md_refmap_fv
+read_slang --single-unit -D FORMAL jv_pkg.sv jv_md_refmap.sv jv_md_answer_check.sv jv_md_refmap_check.sv jv_md_refmap_fv.sv --top jv_md_refmap_fv
 prep -top jv_md_refmap_fv
 
 [files]
@@ -22,5 +22,6 @@ prep -top jv_md_refmap_fv
 ../rtl/jv_pkg.sv
 ../rtl/jv_md_refmap.sv
 jv_fv.svh
+jv_md_answer_check.sv
 jv_md_refmap_check.sv
 jv_md_refmap_fv.sv
