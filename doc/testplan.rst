@@ -54,6 +54,9 @@ Suites
    * - top_review
      - ParityMidFrame420, ParityMidFrameGray, ParityAdaptOff, BudgetManyRows, BudgetShortLastSlice, RejectedFrameKeepsState, SliceLatencyShortLast, CutShortThenSofAhead
      - the cases of the second design review and the latency of short last records
+   * - top_rules
+     - FrameNumbers, RejectedAdaptiveFrames, LossQueueCapacity, DiscardedRecordLengths
+     - frame 0 as the first frame after reset in TUSER, the link packets and FRAME_NUM, then one more at every frame start of either mode, rejected frames included, and again after a second reset, rejected adaptive frames of either mode with and without a set pending that leave BUILD_CYCLES unchanged, STATUS.BUILD_BUSY low and the next build to its own frame's counts, five loss reports taken back to back from idle and a sixth held until the first widening has ended, and short, overlong and header-only records behind P, outside the frame and in the link mode ahead within the open slice that raise ORDER alone, while a record taken at its own address after a gap raises SHORT_REC or LONG_REC
    * - top_corner
      - FirstTransferEdges, ResetEveryPortMidFrame, FrameStartWrites, EventClearCoincidence, SizeLimits, LinkModeRejected, SmallAndNarrowFrames, RecordsCutInLastBlock, LongOutputStalls, SofWhileInFlight
      - the first transfer on every port at edge 259, held over reset or offered then, resets in mid-frame with traffic on every port, writes and loss reports in the frame-start cycle, event and counter clears around the set cycle, rejection for every size, slice and mode reason, single-sample, narrow and 2176-tall frames, records cut in the last block or on the header beat, output stalls of thousands of cycles, and a start-of-frame header taken while the previous frame drains
