@@ -70,12 +70,13 @@ make lint elab test mutants
 | --- | --- | --- | --- |
 | table build, five tables | under 40,000 cycles | 17,055 cycles | test (huff, top_frames) |
 | table build, five 163-leaf tables (five times the AC table) | under 40,000 cycles | 32,795 cycles | test (huff) |
-| last record of a slice to its TLAST, worst case | at most 1,200 cycles | 764 cycles | test (top_regs: SliceLatency) |
+| edge that accepts the TLAST beat of a slice's last record to the slice's TLAST, with bs_tready_i high, worst case | at most 1,200 cycles | 764 cycles | test (top_regs: SliceLatency) |
 | 4:2:0 cycles per MCU, smooth, random and all-nonzero content | none in JPEG mode | 77, 328, 394 | test (top_regs: Throughput) |
 | full 4096x2176 4:2:0 frame, cycles per MCU | none in JPEG mode | 66 | test-long |
-| link cycles per MB over a 256x96 frame, no backpressure: intra frame, predicted frame, predicted frame with the table build | at most 450 | 264.2, 264.8, 442.9 | test (top_link: CyclesPerMb) |
-| link cycles per MB over a 1920x1080 frame, no backpressure: intra frame, predicted frame | at most 450 | 259.7, 259.1 (at 79fd29a, before the candidate stores moved into macros, which added one cycle per MB on the small frames) | test-long (top_link_full_frame) |
-| last record of a link slice to its TLAST, worst case | at most 1,200 cycles | 752 cycles | test (top_link: LinkSliceLatency) |
+| link cycles per MB of a 1920x1080 frame with the table build, no backpressure: the slowest 256x96 frame's rate plus BUILD_CYCLES over 8,160 MBs, asserted | at most 450 | 267.3 (265.2 + 17,055 / 8,160) | test (top_link: CyclesPerMb) |
+| link cycles per MB over a 256x96 frame, no backpressure: intra frame, predicted frame, predicted frame with the table build over its 96 MBs | none | 264.2, 264.8, 442.9 | test (top_link: CyclesPerMb) |
+| link cycles per MB over a 1920x1080 frame with its table build, no backpressure: intra frame, predicted frame | at most 450 | 259.7, 259.1 (at 79fd29a, before the candidate stores moved into macros, which added one cycle per MB on the small frames) | test-long (top_link_full_frame) |
+| edge that accepts the TLAST beat of a link slice's last record to the slice's TLAST, with bs_tready_i high, worst case | at most 1,200 cycles | 752 cycles | test (top_link: LinkSliceLatency) |
 | link decision, commit to commit per MB, with the real transform and intra chain | none | 270.2 cycles | test (md_link) |
 | intra chain, first residual row to last reconstructed row of a luma block, with a 35-cycle transform stand-in | at most 64 cycles | 51 cycles | test (intra) |
 | inverse transform, last quantized column to first inverse row | none | 9 cycles | test (xfm) |
