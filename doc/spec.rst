@@ -530,7 +530,7 @@ Lost-header rule
 
 While the rule is in force, every link slice whose first MB is decided uses the default set, named by identifier 0 in its slice header, whatever set is current. A slice emitted empty takes its set as if its first MB were decided when the block passes its first position. At the verdict of the next accepted link frame the rule ends, and that frame's header carries the code lengths of the current set (byte 140 is 1) even when the set has not changed since the last header that carried one. Its slices then use the current set again. The rule applies to link slices only. A JPEG frame always codes with the set in its own DHT, and the rule carries over JPEG frames unchanged. STATUS.LOST_HDR reads 1 while the rule is in force.
 
-A receiver that gets a slice packet naming a set that it does not hold must conceal the slice and report it as a lost slice. The block relies on these reports after a lost header that carried code lengths. A later frame whose header does not carry them, because the set has not changed, codes its slices with a set that the receiver lacks until the rule takes effect. When that frame is an intra frame, a report of the lost header names a frame before the last intra frame and only starts the rule, so without the slice reports the intra frame would be repaired by the refresh band alone.
+A receiver that gets a slice packet naming a set that it does not hold must conceal the slice and report it as a lost slice. After losing a frame-header packet, a receiver holds no set but the default until a frame header with code lengths arrives. The block relies on the slice reports after a lost header. When a built set is current, a later frame whose header does not carry code lengths, because the set has not changed, codes its slices with a set that the receiver lacks until the rule takes effect. When that frame is an intra frame, a report of the lost header names a frame before the last intra frame and only starts the rule, so without the slice reports the intra frame would be repaired by the refresh band alone.
 
 Refresh band
 ^^^^^^^^^^^^

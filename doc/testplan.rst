@@ -173,7 +173,7 @@ Protocol models
 
 The recovery rules of the specification, section "Recovery", were model-checked in Murphi before their RTL was written. ``make model`` runs two models from dv/protocol/ with rumur, outside CI. tools/model.sh writes each checker in C, compiles it with ``cc -O2 -mcx16 -pthread`` and runs it with two threads under a limit of MODEL_TIME seconds (300 by default). The target fails when a checker finds an error or a deadlock, misses one of its covers, cannot be built or reaches the limit. Fields that a state does not use are undefined, so that equal states compare equal.
 
-The message model, recovery_messages.m, holds the encoder's recovery state: FRAME_NUM, the frame history with each entry's age and intra flag, the age of the last intra frame, the live map, the pending rows, the intra request, the lost-header rule, whether the current set is a built set and whether a link frame header has carried it, the sequence number, both refresh records of every column and the band position. A link frame start and its verdict are one step, and every link frame is accepted. The MBs are then decided one at a time in raster order, each as any candidate that the region check, the column rule and the intra frame allow: fallback, intra, skip, or inter with a vertical vector of 0, 8 or 16 samples either way and any one or two columns that a horizontal vector within 16 samples reads. Intra reads the MB above, to the left and above-left when the specification makes them available. A link drops any slice packet and any frame-header packet. The receiver conceals a lost slice with the co-located MBs of its own reference, holds the default set and the last set whose code lengths reached it, and treats a slice on another set, or of a frame whose header it lost, as lost. It reports every lost header once, and lost slices as given for each variant below. The report channel is an in-order queue of two reports, each delivered after any delay, and the encoder applies a report in one step between two MB decisions or between frames, by the tables of sections "Placing a report" and "Widening". A report whose outcome is EVENT.LOSS_ERR is an error, because the receiver of the model names only link frames that it lost.
+The message model, recovery_messages.m, holds the encoder's recovery state: FRAME_NUM, the frame history with each entry's age and intra flag, the age of the last intra frame, the live map, the pending rows, the intra request, the lost-header rule, whether the current set is a built set and whether a link frame header has carried it, the sequence number, both refresh records of every column and the band position. A link frame start and its verdict are one step, and every link frame is accepted. The MBs are then decided one at a time in raster order, each as any candidate that the region check, the column rule and the intra frame allow: fallback, intra, skip, or inter with a vertical vector of 0, 8 or 16 samples either way and any one or two columns that a horizontal vector within 16 samples reads. Intra reads the MB above, to the left and above-left when the specification makes them available. A link drops any slice packet and any frame-header packet. The receiver conceals a lost slice with the co-located MBs of its own reference. It holds the default set and the last set whose code lengths reached it, but the default set alone from a lost header until a header carries code lengths, and it treats a slice on another set, or of a frame whose header it lost, as lost. It reports every lost header once, and lost slices as given for each variant below. The report channel is an in-order queue of two reports, each delivered after any delay, and the encoder applies a report in one step between two MB decisions or between frames, by the tables of sections "Placing a report" and "Widening". A report whose outcome is EVENT.LOSS_ERR is an error, because the receiver of the model names only link frames that it lost.
 
 The message model runs in two variants, which tools/model.sh derives from the one file.
 
@@ -220,16 +220,16 @@ The cycle model, recovery_cycles.m, steps one clock cycle per rule. It holds the
      - time
      - measured by
    * - message model, taint variant
-     - 3,728,281
-     - 110 s
+     - 3,632,135
+     - 23 s
      - ``make model``
    * - message model, convergence variant
      - 1,133,485
-     - 44 s
+     - 12 s
      - ``make model``
    * - cycle model
      - 2,207,324
-     - 35 s
+     - 12 s
      - ``make model``
 
 The times are wall-clock times on two threads of a shared machine and vary with its load. Each check was also seen to fail on a changed copy. The convergence variant fails with a target of ceil(C / W) frames and with the left rule removed, the taint variant fails when the widening stops at b' instead of the end of its slice, and the cycle model fails when a report may be taken while a frame start waits and with a bound of 15 (q + 1) cycles. The tightest bound that holds is 16 (q + 1).

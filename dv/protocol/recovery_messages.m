@@ -517,6 +517,7 @@ ruleset install: boolean; header_fate: 0..2 do
       header_tracked := false;
     else
       rx_header := false;
+      rx_set := false;
       header_tracked := header_fate = 2;
       if header_tracked then
         track := TRACK_WAITING;

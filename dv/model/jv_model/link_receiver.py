@@ -44,10 +44,11 @@ class LinkReceiver:
     that arrived, in any subset: the frame-header packet may be missing and
     so may any slice packet. A lost slice is concealed by copying the
     co-located MBs of the receiver's own reference. A slice whose table set
-    the receiver does not hold (a set that only a lost header carried) is
-    treated as lost, and so is every slice of a frame whose header was lost;
-    the reference then stays as it was. Left availability of intra MBs
-    comes from the left map of the frame's own header alone.
+    the receiver does not hold is treated as lost, and so is every slice of
+    a frame whose header was lost; the reference then stays as it was.
+    After a lost header the receiver holds the default set alone until a
+    header carries code lengths. Left availability of intra MBs comes from
+    the left map of the frame's own header alone.
     """
 
     def __init__(self):
@@ -64,6 +65,7 @@ class LinkReceiver:
         header_data = next((data for kind, _, data in datas if kind == "header"), None)
         if header_data is None:
             reception.header_lost = True
+            self.decoder.tables = self.decoder.set_id = None
             reception.reconstruction = self.copy_reference()
             self.receptions.append(reception)
             return reception

@@ -578,6 +578,44 @@ def test_lost_header_before_an_intra_frame_keeps_the_set_rule(rng):
     assert result.link_packets[0][140] == 1
 
 
+def test_receiver_holds_the_default_set_alone_after_a_lost_header(rng):
+    scene = Scene(rng, 3, 2, noise=2)
+    frame = link_desc(3, 2, rows_per_slice=1)
+    state = encoder.Encoder()
+    receiver = LinkReceiver()
+    receive(receiver, state.encode_frame(dict(frame, adapt=True), BANKS, scene.next_frame(state.reference)))
+    held = state.encode_frame(dict(frame, adapt=True), BANKS, scene.next_frame(state.reference))
+    got = receive(receiver, held)
+    assert held.set_id == 1 and held.lengths_carried and same_picture(got.reconstruction, held.reconstruction)
+
+    # 254 JPEG frames install sets 2 to 255, so the next set takes identifier 1 again with other lengths
+    planes = records.make_frame_planes(8, 8, records.CHROMA_GRAY, rng)
+    jpeg_records = records.frame_records(planes, records.CHROMA_GRAY, 8, 8)
+    for _ in range(254):
+        state.encode_frame(dict(jpeg_desc(8, 8), chroma=records.CHROMA_GRAY, adapt=True), BANKS, jpeg_records)
+    assert state.set_id == 255
+    lossy = state.encode_frame(dict(frame, adapt=True), BANKS, scene.next_frame(state.reference))
+    assert lossy.set_id == 1 and lossy.lengths_carried
+    assert lossy.link_packets[0][141:553] != held.link_packets[0][141:553]
+    lost = receive(receiver, lossy, {"header"})
+
+    # the next header names set 1 without lengths; slice 1 starts after the header report, on the default set
+    after = state.encode_frame(frame, BANKS, scene.next_frame(state.reference), reports=[(3, lost.reports()[0])])
+    assert not after.lengths_carried and [outcome.set_id for outcome in after.slices] == [1, 0]
+    got = receive(receiver, after)
+    assert got.unknown == [0] and not got.lost
+    assert got.reports(unknown=True) == [LossReport(after.frame_num, 0, False)]
+    for name, size in (("Y", 16), ("Cb", 8), ("Cr", 8)):
+        assert np.array_equal(got.reconstruction[name][size:], after.reconstruction[name][size:]), \
+            f"{name}: slice 1 on the default set differs"
+
+    resend = state.encode_frame(frame, BANKS, scene.next_frame(state.reference),
+                                reports=[("start", report) for report in got.reports(unknown=True)])
+    assert resend.lengths_carried and resend.set_id == 1 and resend.intra_frame
+    got = receive(receiver, resend)
+    assert not got.unknown and same_picture(got.reconstruction, resend.reconstruction)
+
+
 # receiver and reports
 
 def test_reports_for_drops():

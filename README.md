@@ -86,7 +86,7 @@ make lint elab test mutants
 | drop and refresh: frames from the last unreported slice drop until the receiver with co-located concealment equals the encoder's reconstruction, 80x32 frames (five MB columns), W = 3, 2 and 1 | ceil(columns / W) + 1 = 3, 4 and 6 | 2, 3 and 4 | test (top_recovery: DropAndRefreshSmall) |
 | drop and refresh on 1920x1080, W = 16 and 24 | ceil(columns / W) + 1 = 9 and 6 | not run | test-long (top_recovery_full_frame) |
 | loss report applied, from its transfer with the queue empty, for a report on the current frame and on history entries 1 to 4 | within 16 cycles of the start of its widening, a frame start delayed by at most one widening | 4, 6, 9, 12 and 15 cycles | test (md_link: test_link_loss) |
-| protocol models of recovery, states and run time on two threads | under five minutes each | message model 3,728,281 states in 110 s (taint) and 1,133,485 in 44 s (convergence), cycle model 2,207,324 in 35 s, no error or deadlock | model |
+| protocol models of recovery, states and run time on two threads | under five minutes each | message model 3,632,135 states in 23 s (taint) and 1,133,485 in 12 s (convergence), cycle model 2,207,324 in 12 s, no error or deadlock | model |
 | refresh band: column rule with edge clamping, left rule and left map exact | proved | k-induction at depth 8, 4 and 6 MB columns, 7 s and 15 s | formal |
 | rows A and B of a slice report equal the widening rule for any history | proved | bounded, depth 16 at 6 MB rows, 158 s | formal |
 | reference map and region checks exact, with the pending and rebuild rules | proved | k-induction at depth 4, up to 136 MB rows, under 20 s | formal |
