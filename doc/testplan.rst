@@ -257,7 +257,7 @@ These rules of the specification are built and have no test at the ports: the re
 Recovery
 --------
 
-The recovery tests in top_recovery check every link frame as above and add the following. The link between the bitstream output and a receiver, the model's LinkReceiver, loses chosen slice and header packets, and the receiver conceals a lost slice with the co-located MBs of its reference. The receiver takes the left availability of each column from the left map of the frame header that it received, and the map in every header that the block sends must equal the testbench's own left rule. Where a test requires it, the receiver's picture must equal the frame store's from the first frame that starts after a report, or within ceil(columns / W) + 1 frames of the last unreported drop.
+The recovery tests in top_recovery and top_recovery_rules check every link frame as above and add the following. The link between the bitstream output and a receiver, the model's LinkReceiver, loses chosen slice and header packets, and the receiver conceals a lost slice with the co-located MBs of its reference. The receiver takes the left availability of each column from the left map of the frame header that it received, and the map in every header that the block sends must equal the testbench's own left rule. Where a test requires it, the receiver's picture must equal the frame store's from the first frame that starts after a report, or within ceil(columns / W) + 1 frames of the last unreported drop.
 
 Each report goes through the testbench's own implementation of the rules of the specification, section "Recovery" (history, placement, widening, lost-header rule, map and refresh records), and through the model, and the two outcomes must agree. The model takes each report at the point where the block took it: between frames, or at an idle point inside a frame, where the record input is held until the pipeline has drained and the rest of the frame follows once STATUS.LOSS_BUSY reads 0. Frames are then compared byte for byte. STATUS.LOST_HDR, STATUS.INTRA_REQ, STATUS.LOSS_BUSY, REFRESH_POS, LOSS, LOSS_ERR, LOSS_INTRA and their counters are checked against both.
 
@@ -300,20 +300,9 @@ A report around a frame start is placed by the edge that transfers it against th
      - unreported drops and convergence within ceil(columns / W) + 1 frames for W of 3, 2 and 1 on five columns, the scene panning right and left so that vectors cross the band both ways (DR-6)
    * - BandVectors
      - vectors on both sides of the band and past the frame edge into invalid rows and dirty columns, with every candidate that the column rule forbids missing from the model's MB
-
-Planned recovery tests
-----------------------
-
-These rules of the specification, section "Recovery", have no test at the ports yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - rule
-     - test
-   * - the bound of 20 (q + 1) cycles for a report transferred while MBs are decided
-     - reports with 0 to 3 reports ahead transferred while the records of a frame flow, each checked against the MBs whose header beats are accepted from the bound on
-   * - an entry or the last intra frame whose age reaches 2^15 is treated as absent
-     - 32,768 JPEG or rejected frame starts after a link frame, then reports naming it and the frames around it
-   * - a slice emitted empty under the lost-header rule takes its set as if its first MB were decided
-     - a header report followed by a frame whose slice ends early, with the empty slice's set read from its header
+   * - ReportBound
+     - one report, then bursts of two, three and four at consecutive edges, transferred while the MBs before row 2 are decided and each naming a slice of the previous link frame, with the header beat of the first MB of row 2 accepted exactly 20 (q + 1) cycles after the last report of the burst: no MB whose header beat is accepted at a report's bound or later reads the row that the report cleared, and the frame equals the model's with the reports taken before that MB, because no earlier MB reads those rows
+   * - AgeLimit
+     - an intra and a predicted link frame aged by 32,771 start-of-frame records of one header beat, each starting a rejected JPEG frame, with reports naming the two frames and the rejected frames next to them one start before each frame reaches an age of 2^15 and at it: a slice report at an age of 2^15 - 1, a frame not yet started at 2^15, and with both entries and the last intra frame at the limit a report older than the history that raises the intra request, so the history does not count as empty, then a rejected frame before the next intra frame
+   * - EmptySliceSet
+     - a lost header that carried a new set, reported at an idle point of the next frame between two slices emptied by records ahead: the slice emptied before the report names the frame's set, the slice emptied after it and every later slice name the default set, and both empty slices have a length of 0

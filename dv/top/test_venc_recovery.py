@@ -13,9 +13,7 @@ from venc_env import FrameSpec, regs
 from venc_link import (
     RESP_SLVERR,
     prediction_rows,
-    LinkScene,
     LinkSpec,
-    layout_for,
     link_admission_limit,
     link_fallback_bound,
     mb_grid,
@@ -25,50 +23,17 @@ from venc_recovery import (
     REFRESH_POS,
     VERDICT_BOUND,
     WIDEN_CYCLES,
-    RecoveryTest,
+    SceneTest,
     header_report,
     no_older,
     prediction_columns,
+    row_readers,
     slice_report,
 )
 from test_venc_corner import offer_loss, offer_record_beat
 from jv_model import huffman, link, records
 
 SKIP, INTER, INTRA = link.MB_SKIP, link.MB_INTER, link.MB_INTRA
-
-
-class SceneTest(RecoveryTest):
-    """A moving scene of one size, frames built from the reference that the block wrote."""
-
-    def scene_at(self, width, height, pan=(2, 1), fresh=1, roles=None, **fields):
-        extra = {} if roles is None else {"roles": roles}
-        self.scene = LinkScene(width, height, self.np_rng, pan=pan, fresh=fresh, **extra)
-        self.layout = layout_for(*mb_grid(width, height), self.rng)
-        self.fields = dict(fields)
-        self.number = 0
-
-    def next_spec(self, **fields):
-        merged = dict(self.fields)
-        merged.update(fields)
-        spec = LinkSpec(self.scene.width, self.scene.height, self.scene.frame(self.number), layout=self.layout,
-                        **merged)
-        self.number += 1
-        self.build_records(spec)
-        return spec
-
-    async def frame(self, label, drops=(), mid=None, exact=True, extra=None, **fields):
-        spec = self.next_spec(**fields)
-        outcome = await self.recovery_frame(spec, label, drops=drops, mid=mid, exact=exact)
-        await self.check_loss(label, extra)
-        return spec, outcome
-
-    def must_match(self, spec, label):
-        difference = self.receiver_difference(spec)
-        assert difference is None, f"{label}: the receiver differs from the encoder's reconstruction: {difference}"
-
-    def must_differ(self, spec, label):
-        assert self.receiver_difference(spec) is not None, \
-            f"{label}: the receiver matches although a packet was lost, so the test shows nothing"
 
 
 @pyuvm.test()
@@ -298,21 +263,6 @@ class StartCycleTest(SceneTest):
         self.build_records(spec)
         return spec
 
-    @staticmethod
-    def readers(result, row, rows):
-        """Skip and inter MBs of a model result that read a row."""
-        found = []
-        for decision in result.decisions:
-            if decision.mb_type == SKIP:
-                read = [decision.y]
-            elif decision.mb_type == INTER:
-                read = prediction_rows(decision.y, decision.mv[1], rows)
-            else:
-                continue
-            if row in read:
-                found.append((decision.x, decision.y))
-        return found
-
     async def report_at(self, relative, label):
         """The start-of-frame header taken at edge h and the report transferred at edge h + relative."""
         dut = self.dut
@@ -326,7 +276,7 @@ class StartCycleTest(SceneTest):
         report = slice_report(self.rules.frame_num, rows - 1)
 
         quiet = copy.deepcopy(self.encoder).encode_frame(spec.desc(), copy.deepcopy(self.qt), spec.records)
-        assert self.readers(quiet, rows - 1, rows), \
+        assert row_readers(quiet, rows - 1, rows), \
             f"{label}: without the report no MB reads row {rows - 1}, so the test shows nothing"
         before = copy.deepcopy(self.encoder)
         before_result = before.encode_frame(spec.desc(), copy.deepcopy(self.qt), spec.records,
@@ -337,7 +287,7 @@ class StartCycleTest(SceneTest):
         plan = self.plan_frame(spec, label, None)
         assert later.packets == plan.result.packets, \
             f"{label}: the first MB's decision depends on when the report is taken"
-        assert not self.readers(plan.result, rows - 1, rows), f"{label}: the model reads the cleared row"
+        assert not row_readers(plan.result, rows - 1, rows), f"{label}: the model reads the cleared row"
 
         status = await self.status()
         assert not status & (regs.STATUS_FRAME_OPEN | regs.STATUS_BUILD_BUSY), \

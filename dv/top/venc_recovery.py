@@ -15,9 +15,12 @@ from venc_link import (
     MAP_ROWS,
     LinkModel,
     LinkOutcome,
+    LinkScene,
+    LinkSpec,
     LinkTest,
     check_link_packets,
     first_plane_difference,
+    layout_for,
     link_banks,
     mb_grid,
     prediction_rows,
@@ -415,6 +418,21 @@ def region_failures(band, mbs, header_edges, vrange, label):
     return failures
 
 
+def row_readers(result, row, rows):
+    """(x, y) of the skip and inter MBs of a model result that read a row."""
+    found = []
+    for decision in result.decisions:
+        if decision.mb_type == MB_SKIP:
+            read = [decision.y]
+        elif decision.mb_type == MB_INTER:
+            read = prediction_rows(decision.y, decision.mv[1], rows)
+        else:
+            continue
+        if row in read:
+            found.append((decision.x, decision.y))
+    return found
+
+
 def outcome_differences(mine, model, label):
     """The rules' outcome of a report against the model's LossOutcome."""
     differences = []
@@ -575,13 +593,14 @@ class RecoveryTest(LinkTest):
     def point_rank(point):
         return 0 if point == "verdict" else float("inf") if point == "end" else point
 
-    async def recovery_frame(self, spec, label, drops=(), mid=None, exact=True):
+    async def recovery_frame(self, spec, label, drops=(), mid=None, exact=True, sent=None):
         """One link frame through the block, the lossy link and the receiver, with every recovery check.
 
         drops names the packets that the link loses ("header" or slice indices). mid = (position, reports) sends
         reports at an idle point once position MBs are decided: the record input is held, the reports go out once
         the frame store has taken the bursts of those MBs and the pipeline has drained, and the rest of the
-        records follow once STATUS.LOSS_BUSY reads 0. With exact clear the packets are checked by their
+        records follow once STATUS.LOSS_BUSY reads 0. sent is the number of records sent before the idle point
+        when it differs from position, as for damaged records. With exact clear the packets are checked by their
         invariants and not against the model's bytes.
         """
         await self.program_link(spec)
@@ -602,9 +621,10 @@ class RecoveryTest(LinkTest):
             self.rec.send_beats(records.beat_stream(spec.records))
         else:
             assert position >= 1, f"{label}: an idle point inside a frame follows at least one MB"
-            self.rec.send_beats(records.beat_stream(spec.records[:position]))
+            sent = position if sent is None else sent
+            self.rec.send_beats(records.beat_stream(spec.records[:sent]))
             await self.rec.idle()
-            while len(self.store.bursts) < plan.bursts_before + 2 * position:
+            while len(self.store.bursts) < plan.bursts_before + 2 * sum(plan.result.written[:position]):
                 await ClockCycles(self.dut.clk, 10)
             await ClockCycles(self.dut.clk, 200)
             for report in reports:
@@ -612,7 +632,7 @@ class RecoveryTest(LinkTest):
                 edge = await self.port.send(report)
                 self.logger.info(f"{label}: report {report} taken at cycle {edge} before MB {position}")
             await self.wait_loss_idle(label)
-            self.rec.send_beats(records.beat_stream(spec.records[position:]))
+            self.rec.send_beats(records.beat_stream(spec.records[sent:]))
         await self.finish_link(plan.result, plan.first, label)
         status = await self.status()
         if not exact:
@@ -728,3 +748,37 @@ class RecoveryTest(LinkTest):
         result, _ = await self.run_frame(spec, label=label)
         self.rules.start_other()
         return result
+
+
+class SceneTest(RecoveryTest):
+    """A moving scene of one size, frames built from the reference that the block wrote."""
+
+    def scene_at(self, width, height, pan=(2, 1), fresh=1, roles=None, **fields):
+        extra = {} if roles is None else {"roles": roles}
+        self.scene = LinkScene(width, height, self.np_rng, pan=pan, fresh=fresh, **extra)
+        self.layout = layout_for(*mb_grid(width, height), self.rng)
+        self.fields = dict(fields)
+        self.number = 0
+
+    def next_spec(self, **fields):
+        merged = dict(self.fields)
+        merged.update(fields)
+        spec = LinkSpec(self.scene.width, self.scene.height, self.scene.frame(self.number), layout=self.layout,
+                        **merged)
+        self.number += 1
+        self.build_records(spec)
+        return spec
+
+    async def frame(self, label, drops=(), mid=None, exact=True, extra=None, **fields):
+        spec = self.next_spec(**fields)
+        outcome = await self.recovery_frame(spec, label, drops=drops, mid=mid, exact=exact)
+        await self.check_loss(label, extra)
+        return spec, outcome
+
+    def must_match(self, spec, label):
+        difference = self.receiver_difference(spec)
+        assert difference is None, f"{label}: the receiver differs from the encoder's reconstruction: {difference}"
+
+    def must_differ(self, spec, label):
+        assert self.receiver_difference(spec) is not None, \
+            f"{label}: the receiver matches although a packet was lost, so the test shows nothing"
