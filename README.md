@@ -172,7 +172,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - make formal covers recovery in part. The refresh band's column rule, left rule and left map are proved by k-induction at 4 and 6 MB columns, and the rows A and B of a slice report are proved only to depth 16 at 6 MB rows, which reaches a widening through one earlier frame, with one report at a time. The reference-map proof takes the live clears and pending marks of loss reports as free inputs. The placement of reports against the queue and the frame start is checked by assertions and by the unit and top-level suites in simulation only, and the band and loss checkers are not bound into the top-level suites. These proofs were run alone at c27096d, not as part of a whole make formal run.
 - jv_md_loss holds the vertical range of a history entry in a field as wide as a row index, so a build with ROWS below 16 would cut a range of 16 MB rows. The block's ROWS of 136 leaves the field wide enough, and the loss proof at 6 rows keeps the range below 2^ROW_W rows.
 - The drop-and-refresh target is measured on 80x32 frames under make test. The 1920x1080 run (top_recovery_full_frame, make test-long) is written and was not run, and the link-mode cycle figure with refresh on and reports arriving on 1920x1080 was not measured.
-- The specification bounds the cycle after which a report is seen only loosely, 20 (q + 1) cycles with q reports ahead. top_recovery compares streams byte for byte only where a report is taken while the pipeline is idle, and elsewhere checks the recovery rules on every MB. The bound with one to three reports ahead while MBs are decided, an age reaching 2^15, and the set of a slice emitted empty under the lost-header rule have no test at the ports (test plan, section "Recovery").
+- The specification bounds the cycle after which a report is seen only loosely, 20 (q + 1) cycles with q reports ahead, counted to the acceptance of an MB's header beat. top_recovery_rules: ReportBound accepts the header of the first MB after the reports exactly at the bound, but that MB's region check waits for its 72 sample beats, so a block that applied a report up to about 70 cycles late would still pass. Between the bound and the idle points at which top_recovery compares streams byte for byte, the recovery rules are checked on every MB.
 - The refresh records are compared modulo 2^10 and the left rule is kept as one bit per column, both exact only because no record falls 2^9 frames behind another, which holds because every size change is coded as an intra frame.
 - top_recovery took 1,206 s in .ci/run at df60cc4 on a machine loaded by two layouts, more than the 10 minutes aimed at for a suite.
 - The Murphi models leave out JPEG and rejected frames in the taint run, reports and header drops in the convergence run, and changes of size, VRANGE, SLICE.ROWS and W, parity and write errors, reset and the set identifier wrap in both (test plan, section "Protocol models").
