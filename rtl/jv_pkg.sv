@@ -43,17 +43,6 @@ package jv_pkg;
   localparam int unsigned COEF_W = 12;
   localparam int unsigned DCT_K_W = 19;
   localparam int unsigned DCT_K_FRAC = 17;
-  // dct weights K(u, x) for x = 0 to 3, with K(u, 7 - x) = (-1)^u K(u, x)
-  localparam logic signed [DCT_K_W-1:0] DCT_K_HALF[8][4] = '{
-      '{19'sd131072, 19'sd131072, 19'sd131072, 19'sd131072},
-      '{19'sd181802, 19'sd154124, 19'sd102983, 19'sd36163},
-      '{19'sd171254, 19'sd70936, -19'sd70936, -19'sd171254},
-      '{19'sd154124, -19'sd36163, -19'sd181802, -19'sd102983},
-      '{19'sd131072, -19'sd131072, -19'sd131072, 19'sd131072},
-      '{19'sd102983, -19'sd181802, 19'sd36163, 19'sd154124},
-      '{19'sd70936, -19'sd171254, 19'sd171254, -19'sd70936},
-      '{19'sd36163, -19'sd102983, 19'sd154124, -19'sd181802}
-  };
   localparam int unsigned DCT_R_W = 20;
   localparam int unsigned DCT_F_W = 20;
   localparam int unsigned DCT_F_FRAC = 8;

@@ -1,5 +1,6 @@
 +incdir+.
 jv_pkg.sv
+jv_xfm_pkg.sv
 jv_sym_pkg.sv
 jv_ram_pkg.sv
 jv_intra_pkg.sv

@@ -1,7 +1,7 @@
 `include "jv_assert.svh"
 
 module jv_xfm_idct
-  import jv_pkg::*;
+  import jv_pkg::*, jv_xfm_pkg::*;
 #(
     parameter int unsigned IN_W   = DEQ_W,
     parameter int unsigned OUT_W  = INV_H_W,

@@ -1,7 +1,7 @@
 `include "jv_assert.svh"
 
 module jv_xfm_row
-  import jv_pkg::*;
+  import jv_pkg::*, jv_xfm_pkg::*;
 #(
     parameter int unsigned IN_W   = RESID_W,
     parameter int unsigned OUT_W  = DCT_R_W,
