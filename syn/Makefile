@@ -9,15 +9,21 @@ NUM_CORES ?= 4
 ORFS = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
   WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(NUM_CORES)
 
-# the whole block is too large to lay out, so each unit gets its own layout, smallest first,
-# and the units past 40,000 cells are laid out by their parts (syn/config.mk, JV_PARTS)
+# the whole block is too large to lay out flat, so each unit gets its own layout, smallest
+# first, and the units past 40,000 cells are laid out by their parts (syn/config.mk,
+# JV_PARTS) and then with their parts as macros. The block is laid out last with its units
+# as macros.
 PNR_UNITS ?= jv_mbuf jv_recw jv_sym jv_pack jv_intra
+PNR_SPLIT ?= jv_regs jv_xfm jv_md jv_huff
+# the blocks of each layout, in the order of JV_BLOCKS_<layout> in syn/config.mk
 # jv_regs_qt is laid out as its shapes of jv_ram_1r1w, each once for all its copies
-PNR_PARTS ?= jv_regs_div jv_regs_qt_rcp jv_regs_qt_qcol jv_regs_qt_q \
-  jv_xfm_row jv_xfm_col jv_xfm_quant jv_xfm_dequant jv_xfm_idct_col jv_xfm_idct_row \
-  jv_md_slice jv_md_bits jv_md_guard jv_md_count jv_md_decide jv_md_cand \
-  jv_huff_tbl jv_huff_rom jv_huff_len jv_huff_build jv_huff_hist jv_huff_dht
-PNR_MODULES ?= $(PNR_UNITS) $(PNR_PARTS)
+PNR_BLOCKS_jv_regs = jv_regs_div jv_regs_qt_rcp jv_regs_qt_qcol jv_regs_qt_q
+PNR_BLOCKS_jv_xfm = jv_xfm_row jv_xfm_col jv_xfm_quant jv_xfm_dequant jv_xfm_idct_col \
+  jv_xfm_idct_row
+PNR_BLOCKS_jv_md = jv_md_slice jv_md_bits jv_md_guard jv_md_count jv_md_decide jv_md_cand
+PNR_BLOCKS_jv_huff = jv_huff_tbl jv_huff_rom jv_huff_len jv_huff_build jv_huff_hist jv_huff_dht
+PNR_BLOCKS_jv_venc = $(PNR_UNITS) $(PNR_SPLIT)
+PNR_MODULES ?= $(PNR_UNITS) $(foreach unit,$(PNR_SPLIT),$(PNR_BLOCKS_$(unit)) $(unit)) jv_venc
 # parts past 40,000 cells that wait for a restructure (README, known issues): not laid out,
 # and the summary fails on them as missing
 PNR_WAITING ?=
@@ -41,9 +47,12 @@ synth:
 	$(ORFS) run RUN_SCRIPT=$(REPO)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 	$(PYTHON) $(REPO)/tools/syn_report.py $(SYNTH_DIR)
 
+# every layout that can run does, a failed one stops only the layouts that contain it, and
 # the summary fails on a missing module, so make pnr fails while one still waits
-pnr: $(addprefix pnr-,$(PNR_MODULES))
-	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING))
+pnr:
+	$(MAKE) -k $(addprefix pnr-,$(PNR_MODULES)); status=$$?; \
+	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING)) && \
+	exit $$status
 
 # the summary of the layouts already run
 pnr-report:
@@ -66,6 +75,31 @@ pnr-%:
 	    write $(PNR_DIR)/$* $(PNR_DIR)/$* ;; \
 	*) exit 1 ;; \
 	esac
+
+# a layout with blocks runs after each block's layout and abstract, and only while the
+# config names the same blocks
+$(foreach layout,$(PNR_SPLIT) jv_venc,$(eval pnr-$(layout): blocks-$(layout) \
+  $(addprefix pnr-,$(PNR_BLOCKS_$(layout))) $(addprefix abstract-,$(PNR_BLOCKS_$(layout)))))
+
+blocks-%:
+	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
+	  WORK_HOME=$(PNR_DIR)/$* JV_LAYOUT=$* print-JV_BLOCKS | grep -qx 'JV_BLOCKS: $(strip $(PNR_BLOCKS_$*))' || \
+	  { echo "FAIL: the config does not lay out $* with $(strip $(PNR_BLOCKS_$*))"; exit 1; }
+
+# the abstract of a finished layout, its macro and a timing model at each corner (the flow's
+# generate_abstract), renamed after the layout where the layout is a module at given
+# parameters. A block that misses its timing still gives its abstract, so that its unit's
+# layout times the paths through it, and the summary fails on the block.
+ABSTRACT_DIR = $(PNR_DIR)/$*/results/asap7/$*/base
+abstract-%:
+	test -f $(PNR_DIR)/$*/pnr.stamp || { echo "FAIL: $* has no finished layout"; exit 1; }
+	cd $(ABSTRACT_DIR) && { [ $*.lef -nt 6_final.odb ] || $(ORFS_UNIT) do-generate_abstract; }
+	cd $(ABSTRACT_DIR) && module=$$(sed -n '/^DESIGN /{s/^DESIGN \(.*\) ;$$/\1/p;q}' 6_final.def) && \
+	if [ $$module != $* ]; then \
+	  for view in _WC.lib _BC.lib .lef; do \
+	    sed "s/\<$$module\>/$*/g" $$module$$view > $*$$view.new && mv $*$$view.new $*$$view || exit 1; \
+	  done; \
+	fi
 
 # the stamp of a finished layout, from LAYOUT_SOURCE, which must synthesize to its netlist
 # a tree that predates the layout names would synthesize the whole block, so it is refused

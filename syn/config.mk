@@ -40,10 +40,20 @@ JV_PARAMS_jv_xfm_idct_col = IN_W 13 OUT_W 20 SHIFT 13 META_W 11
 JV_MODULE_jv_xfm_idct_row = jv_xfm_idct
 JV_PARAMS_jv_xfm_idct_row = IN_W 20 OUT_W 17 SHIFT 24 META_W 11
 
+# the units past 40,000 cells are laid out again with their parts as macros, and the block
+# with its units as macros, each block from the abstract of its own layout
+JV_BLOCKS_jv_regs = jv_regs_div jv_regs_qt_rcp jv_regs_qt_qcol jv_regs_qt_q
+JV_BLOCKS_jv_xfm = jv_xfm_row jv_xfm_col jv_xfm_quant jv_xfm_dequant jv_xfm_idct_col \
+  jv_xfm_idct_row
+JV_BLOCKS_jv_md = jv_md_slice jv_md_bits jv_md_guard jv_md_count jv_md_decide jv_md_cand
+JV_BLOCKS_jv_huff = jv_huff_tbl jv_huff_rom jv_huff_len jv_huff_build jv_huff_hist jv_huff_dht
+JV_BLOCKS_jv_venc = jv_mbuf jv_recw jv_sym jv_pack jv_intra jv_regs jv_xfm jv_md jv_huff
+
 # make pnr names the layout in JV_LAYOUT, and DESIGN_NAME alone still names a module
 ifdef JV_LAYOUT
 export DESIGN_NICKNAME = $(JV_LAYOUT)
 export DESIGN_NAME = $(or $(JV_MODULE_$(JV_LAYOUT)),$(JV_LAYOUT))
+JV_BLOCKS = $(JV_BLOCKS_$(JV_LAYOUT))
 else
 export DESIGN_NAME ?= jv_venc
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
@@ -73,8 +83,8 @@ export ADDER_MAP_FILE :=
 
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.lib,$(JV_ABSTRACTS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(JV_ABSTRACTS))
 
 # every macro shape that jv_ram_1p and jv_ram_1r1w can choose
 JV_MACROS ?= fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
@@ -102,3 +112,22 @@ JV_HOLD_MARGIN_jv_recw = 25
 export HOLD_SLACK_MARGIN ?= $(or $(JV_HOLD_MARGIN_$(JV_LAYOUT)),10)
 export PRE_CTS_TCL = $(JV_REPO)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JV_REPO)/syn/pnr_repair.tcl
+
+# a layout with blocks finds each block's abstract in the block's layout folder beside its
+# own (make -C syn abstract-<block>). Synthesis types each instance as its block in
+# syn/pnr_blocks.tcl, because the flow's black boxes from ADDITIONAL_LIBS fail on an
+# instance with parameters.
+ifneq ($(JV_BLOCKS),)
+JV_PNR_DIR ?= $(abspath $(WORK_HOME)/..)
+JV_ABSTRACTS = $(foreach block,$(JV_BLOCKS),$(JV_PNR_DIR)/$(block)/results/$(PLATFORM)/$(block)/base/$(block))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(JV_ABSTRACTS))
+export JV_BLOCK_LIBS = $(addsuffix _$(CORNER).lib,$(JV_ABSTRACTS))
+export JV_BLOCK_MODULES = $(foreach block,$(JV_BLOCKS),$(block) $(or $(JV_MODULE_$(block)),$(block)) {$(JV_PARAMS_$(block))})
+export SYNTH_CANONICALIZE_TCL = $(JV_REPO)/syn/pnr_blocks.tcl
+# an abstract has no GDS, so the blocks stay empty in the merged GDS
+export GDS_ALLOW_EMPTY = fake.*|jv_.*
+# the power pins of a block are its M6 stripes, which the routing of the larger blocks
+# covers on M7, so the default macro grids fail (PDN-0006). The grid without macro grids
+# leaves the blocks' power pins unconnected.
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+endif

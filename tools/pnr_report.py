@@ -2,9 +2,10 @@
 
 usage: python tools/pnr_report.py MODULE_DIR [MODULE_DIR ...]
 
-Each folder is named by its layout (a unit or a part of one, syn/config.mk) and must hold
-that layout's logs; a missing folder, log or figure fails the module. The stamp written by
-make pnr tells whether the layout was run or kept and from which commit it was made.
+Each folder is named by its layout (a unit, a part of one, a unit with its parts as macros
+or the block with its units as macros, syn/config.mk) and must hold that layout's logs; a
+missing folder, log or figure fails the module. The stamp written by make pnr tells whether
+the layout was run or kept and from which commit it was made.
 """
 
 import argparse
