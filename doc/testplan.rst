@@ -55,8 +55,8 @@ Suites
      - ParityMidFrame420, ParityMidFrameGray, ParityAdaptOff, BudgetManyRows, BudgetShortLastSlice, RejectedFrameKeepsState, SliceLatencyShortLast, CutShortThenSofAhead
      - the cases of the second design review and the latency of short last records
    * - top_rules
-     - FrameNumbers, RejectedAdaptiveFrames, LossQueueCapacity, DiscardedRecordLengths
-     - frame 0 as the first frame after reset in TUSER, the link packets and FRAME_NUM, then one more at every frame start of either mode, rejected frames included, and again after a second reset, rejected adaptive frames of either mode with and without a set pending that leave BUILD_CYCLES unchanged, STATUS.BUILD_BUSY low and the next build to its own frame's counts, five loss reports taken back to back from idle and a sixth held until the first widening has ended, and short, overlong and header-only records behind P, outside the frame and in the link mode ahead within the open slice that raise ORDER alone, while a record taken at its own address after a gap raises SHORT_REC or LONG_REC
+     - FrameNumbers, RejectedAdaptiveFrames, LossQueueCapacity, DiscardedRecordLengths, WideningShortOfLastRow, HeaderOnlyAheadInSlice
+     - frame 0 as the first frame after reset in TUSER, the link packets and FRAME_NUM, then one more at every frame start of either mode, rejected frames included, and again after a second reset, rejected adaptive frames of either mode with and without a set pending that leave BUILD_CYCLES unchanged, STATUS.BUILD_BUSY low and the next build to its own frame's counts, five loss reports taken back to back from idle and a sixth held until the first widening has ended, and short, overlong and header-only records behind P, outside the frame and in the link mode ahead within the open slice that raise ORDER alone, while a record taken at its own address after a gap raises SHORT_REC or LONG_REC, a lost slice reported two and three link frames late in frames of five MB rows with one row per slice and a vertical range of one row and of none, whose widened rows end above the last row and bring the receiver back in the next frame, and a header-only link record ahead of P in the open slice away from its first MB, which raises ORDER alone and ends the slice after the MB before P while the next record is taken whole
    * - top_corner
      - FirstTransferEdges, ResetEveryPortMidFrame, FrameStartWrites, EventClearCoincidence, SizeLimits, LinkModeRejected, SmallAndNarrowFrames, RecordsCutInLastBlock, LongOutputStalls, SofWhileInFlight
      - the first transfer on every port at edge 259, held over reset or offered then, resets in mid-frame with traffic on every port, writes and loss reports in the frame-start cycle, event and counter clears around the set cycle, rejection for every size, slice and mode reason, single-sample, narrow and 2176-tall frames, records cut in the last block or on the header beat, output stalls of thousands of cycles, and a start-of-frame header taken while the previous frame drains
@@ -75,6 +75,9 @@ Suites
    * - top_recovery
      - LateSliceReports, ReportPlacement, StartCycleBound, ConditionCycleReport, LostHeaders, UnknownSetReports, IntraChains, LastSliceNextFrame, FullRateReports, ReportsBeforeIntra, HeaderDuringJpeg, DescriptorChanges, ResetMidRecovery, DropAndRefreshSmall, BandVectors
      - slice losses reported 0 to 6 frames late, between frames and at idle points inside a frame, reports swept across the frame-start cycle, a report in the frame-start cycle against the bound counted from the verdict and one in the cycle in which the frame-start condition is met, reports naming future, JPEG, rejected and too old frames and slices past the frame, lost headers with adaptation every frame and every fourth frame and a header report inside a frame with the default-set slices after it (DR-7), a lost header with a new set followed by an intra frame by a size change and recovered through the receiver's slice reports, intra chains below a lost slice (DR-10), last-slice losses reported at three points of the next frame (RR-1), reports at full rate across frame starts against the start delay without reports (RR-5), reports on frames before an intra frame and before a size change (RR-4), a lost-header report during a JPEG frame (RR-2), rows per slice, vertical range and W changed between frames with W from 8 to 0 and back (RR-3), a reset while reports stream and a report in the first cycle after it, drop and refresh for W of 1, 2 and 3 on five columns with the scene panning both ways, and vectors on both sides of the band and past the frame edge (DR-6)
+   * - top_recovery_rules
+     - ReportBound, AgeLimit, EmptySliceSet
+     - the bound of 20 (q + 1) cycles with 0 to 3 reports ahead while MBs are decided, history entries and the last intra frame reaching an age of 2^15 over 32,771 rejected frame starts, and the set of a slice emitted empty under the lost-header rule, each described in section "Recovery"
    * - top_full_frame
      - FullFrame4096
      - a 4096x2176 frame against the model, libjpeg-turbo and ffmpeg, under ``make test-long`` outside CI

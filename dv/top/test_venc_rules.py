@@ -1,4 +1,5 @@
-"""Frame numbers, rejected adaptive frames, the loss-report queue and misplaced records of the wrong length."""
+"""Frame numbers, rejected adaptive frames, the loss-report queue, late slice reports widened short of the last
+row, and misplaced records of the wrong length."""
 
 import cocotb
 import pyuvm
@@ -7,7 +8,7 @@ from cocotb.triggers import RisingEdge
 from venc_agents import cycles_now
 from venc_env import FrameSpec, regs
 from venc_link import LinkScene, LinkSpec, LinkTest, layout_for, link_banks, mb_grid
-from venc_recovery import RecoveryTest, slice_report
+from venc_recovery import RecoveryTest, SceneTest, row_readers, slice_report
 from jv_model.records import overlong, record_at, short
 
 BUILD_LIMIT = 40_000
@@ -58,6 +59,25 @@ class RulesTest(LinkTest):
         result = outcome.result
         assert result.rejected == rejected, f"{label}: the model's verdict is not the intended one"
         return result, self.bs.packets[outcome.first:outcome.first + len(result.packets)]
+
+    def rule_events(self, result, label, events):
+        wanted = {name: events.get(name, 0) for name in ("SHORT_REC", "LONG_REC", "ORDER", "CUT_SHORT", "EXTRA_REC")}
+        seen = {name: result.events[name] for name in wanted}
+        assert seen == wanted, f"{label}: the model raises {seen}, the rule {wanted}"
+
+    async def link_case(self, label, damage, shapes, events):
+        """A link frame of the scene whose records damage(good, columns, rows) rearranges, with the model's slices
+        and record events held to the ones that the rules give."""
+        spec = LinkSpec(self.scene.width, self.scene.height, self.scene.frame(self.scene_frames), layout=self.layout)
+        self.scene_frames += 1
+        self.build_records(spec)
+        spec.records = damage(spec.records, *spec.grid())
+        outcome = await self.link_frame(spec, label)
+        result = outcome.result
+        seen = [(item.kind, item.coded) for item in result.slices]
+        assert seen == shapes, f"{label}: the model's slices {seen}, expected {shapes}"
+        self.rule_events(result, label, events)
+        await self.check_events()
 
 
 @pyuvm.test()
@@ -252,11 +272,6 @@ class DiscardedRecordLengths(RulesTest):
 
     watchdog_cycles = 1_500_000
 
-    def rule_events(self, result, label, events):
-        wanted = {name: events.get(name, 0) for name in ("SHORT_REC", "LONG_REC", "ORDER", "CUT_SHORT", "EXTRA_REC")}
-        seen = {name: result.events[name] for name in wanted}
-        assert seen == wanted, f"{label}: the model raises {seen}, the rule {wanted}"
-
     async def jpeg_case(self):
         label = "JPEG 4:2:0, 4 x 3 MCUs"
         spec = FrameSpec(64, 48, 1, rows_per_slice=1, content="random", rng=self.np_rng, qtables=self.banks[0])
@@ -275,19 +290,6 @@ class DiscardedRecordLengths(RulesTest):
         self.rule_events(result, label, {"ORDER": 8, "SHORT_REC": 2, "LONG_REC": 1})
         fills = [index for index, kind in enumerate(result.mcu_kinds) if kind == "fill"]
         assert fills == [4, 5, 7, 8, 10, 11], f"{label}: the model fills MCUs {fills}"
-        await self.check_events()
-
-    async def link_case(self, label, damage, shapes, events):
-        width, height = 48, 64
-        spec = LinkSpec(width, height, self.scene.frame(self.scene_frames), layout=self.layout)
-        self.scene_frames += 1
-        self.build_records(spec)
-        spec.records = damage(spec.records, *spec.grid())
-        outcome = await self.link_frame(spec, label)
-        result = outcome.result
-        seen = [(item.kind, item.coded) for item in result.slices]
-        assert seen == shapes, f"{label}: the model's slices {seen}, expected {shapes}"
-        self.rule_events(result, label, events)
         await self.check_events()
 
     async def body(self):
@@ -317,3 +319,76 @@ class DiscardedRecordLengths(RulesTest):
             ],
             [("whole", 3), ("empty", 0), ("empty", 0), ("whole", 3)],
             {"ORDER": 3, "LONG_REC": 1})
+
+
+@pyuvm.test()
+class WideningShortOfLastRow(SceneTest):
+    """A lost slice reported two or three link frames late, in frames of five MB rows with one row per slice and a
+    vertical range of one row or none, widens through every later frame to rows that end above the frame's last
+    row, and the frame after the report makes the receiver match (specification, section "Widening")."""
+
+    watchdog_cycles = 3_000_000
+
+    async def late_report(self, label, vertical, lost_slice, later, cleared, pending):
+        """Slice lost_slice lost, later frames, then its report; cleared and pending are the rows A and B."""
+        lossy = self.rules.next_frame
+        report = slice_report(lossy, lost_slice)
+        spec, _ = await self.frame(f"{label}: slice {lost_slice} lost", drops=[lost_slice], vrange=(16, vertical))
+        self.must_differ(spec, f"{label}: frame of the loss")
+        assert self.reception.reports() == [report], \
+            f"{label}: the receiver would send {self.reception.reports()}, expected {report}"
+        for index in range(later):
+            await self.frame(f"{label}: frame {index + 1} after the loss", vrange=(16, vertical))
+
+        outcome = (await self.report_between([report], f"{label}: report"))[0]
+        assert (outcome.kind, outcome.entry) == ("slice", later), \
+            f"{label}: the rules place the report as {outcome.kind} on entry {outcome.entry}"
+        assert (outcome.cleared, outcome.pending) == (cleared, pending), \
+            f"{label}: rows cleared {outcome.cleared} and pending {outcome.pending}, expected {cleared} and {pending}"
+        await self.check_loss(f"{label}: report")
+
+        spec, after = await self.frame(f"{label}: frame after the report", vrange=(16, vertical))
+        self.must_match(spec, f"{label}: frame after the report")
+        # MBs that read the rows below the widened ones tell them from rows clamped to the last row
+        _, rows = spec.grid()
+        below = [reader for row in range(max(pending) + 1, rows) for reader in row_readers(after.result, row, rows)]
+        assert below, f"{label}: no MB of the frame after the report reads a row below {max(pending)}"
+
+    async def body(self):
+        await self.start(quality=70, pauses="random", seed=540)
+        # every MB moves, so a lost slice shows at the receiver
+        self.scene_at(48, 80, pan=(2, 1), roles=("pan",), rows_per_slice=1, vrange=(16, 16))
+        await self.frame("intra frame")
+        await self.late_report("vertical range 16, two frames late", 16, 0, 2, (0, 1), (0, 1, 2))
+        await self.late_report("vertical range 0, three frames late", 0, 1, 3, (1,), (1,))
+
+
+@pyuvm.test()
+class HeaderOnlyAheadInSlice(RulesTest):
+    """A header-only record ahead of P in the open slice, away from the slice's first MB, raises ORDER alone and is
+    discarded, the slice ends after the MB before P, and the record after it is taken whole (specification,
+    sections "Errors" and "Errors in the link mode")."""
+
+    watchdog_cycles = 1_500_000
+
+    async def body(self):
+        await self.prepare(seed=550)
+
+        # 3 x 4 MBs, one row per slice, the record at (2, 0) with position 1 dropped
+        self.scene = LinkScene(48, 64, self.np_rng, pan=(1, 0), fresh=1)
+        self.layout = layout_for(3, 4, self.rng)
+        await self.link_case(
+            "link, header-only record for position 2 after position 0",
+            lambda good, columns, rows: [good[0], header_only(good[2])] + good[3:],
+            [("ended", 1), ("whole", 3), ("whole", 3), ("whole", 3)],
+            {"ORDER": 1})
+
+        # 4 x 3 MBs, the record at (2, 1) with position 5 dropped and the slice's last record left behind P
+        self.scene = LinkScene(64, 48, self.np_rng, pan=(1, 0), fresh=1)
+        self.scene_frames = 0
+        self.layout = layout_for(4, 3, self.rng)
+        await self.link_case(
+            "link, header-only record inside slice 1, the slice's last record after it",
+            lambda good, columns, rows: good[:5] + [header_only(good[6]), good[7]] + good[8:],
+            [("whole", 4), ("ended", 1), ("whole", 4)],
+            {"ORDER": 1})
