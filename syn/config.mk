@@ -104,6 +104,13 @@ export MACRO_PLACE_HALO = 2 2
 # jv_huff_tbl is 14 small macros and few cells: at 40 percent their halos take 80 percent of
 # the core and the power grid finds no channel between them (PDN-0179)
 JV_UTILIZATION_jv_huff_tbl = 20
+# at 40 percent the macros of the unit layouts took the rows next to the pins, and detailed
+# placement found no site for the output buffers of jv_regs (DPL-0036)
+JV_UTILIZATION_jv_regs = 25
+JV_UTILIZATION_jv_xfm = 25
+JV_UTILIZATION_jv_md = 25
+JV_UTILIZATION_jv_huff = 25
+JV_UTILIZATION_jv_venc = 25
 export CORE_UTILIZATION ?= $(or $(JV_UTILIZATION_$(JV_LAYOUT)),40)
 export PLACE_DENSITY ?= 0.60
 # hold is repaired on estimated wires, so a margin keeps it positive on the extracted ones
