@@ -169,7 +169,7 @@ Formal and coverage
 
 The refresh band harness drives jv_md_band at COLS = 4 (task prove) and COLS = 6 (task wide) with any sequence of accepted link frames, intra or not, of any REFRESH.COLUMNS including 0, a frame size that changes only at an intra frame, and column checks with any horizontal vector. Its checker keeps R_ref and R_cur of every column as 10-bit sequence numbers, the band's first column p and the sequence number, as section "Recovery", subsection "Refresh band" of the specification gives them. Both tasks prove by k-induction at depth 8, in 7 s and 15 s, that chk_skip_ok_o and chk_inter_ok_o equal the column rule over the luma columns clamped at both edges, that left_ok_o and left_map_o equal the left rule, and that band_o carries p and the sequence number. The induction holds because the records of the frame's columns lag the sequence number by at most one sweep of the band. The sequence number keeps its full width, because SEQ_W is a package constant. The loss harness drives jv_md_loss at ROWS = 6 with JPEG, rejected and accepted link frames of any size, slice rows and vertical range, and with one report at a time of any frame number, slice and header flag. Its checker keeps the history of section "Recovery" and places and widens each report as subsections "Placing a report" and "Widening" give it. Task bmc shows by bounded model checking to depth 16, in 158 s, that clear_o and mark_o carry exactly the rows A and B of a slice report, and the slice rows of one on the current frame, once per report and only when the report calls for them. Depth 16 holds a widening through one earlier frame, and the cover task reaches a widening from entry 4 at step 26 in 48 s. Queued reports and deeper widenings are left to simulation. The range is held below 2^ROW_W rows, because the unit keeps it in a row-sized field (a ROWS below 16 would wrap a range of 16 rows), and at ROWS = 6 every range from 5 rows up widens alike.
 
-``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review, top_rules, top_corner, top_cover, top_link, top_link_err and top_recovery, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches, when an exclusion matches no point, when a line-range exclusion matches a point that ran, or when a listed suite is missing. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU grayscale frame and a link pair of 2 x 2 MBs, an intra frame and a predicted frame with skip, inter and intra MBs, must match the model, the pair with its reference writes.
+``make coverage`` merges Verilator's line and branch coverage of the suites top_regs, top_frames, top_review, top_rules, top_corner, top_cover, top_link, top_link_err, top_recovery and top_recovery_rules, applies the exclusions of dv/coverage_exclusions.txt, each with its reason, and fails below 90% of lines or branches, when an exclusion matches no point, when a line-range exclusion matches a point that ran, or when a listed suite is missing. It also refuses a function in rtl/ that returns before its last statement, because Verilator 5.052 does not count the lines of such a function. Both run outside CI, and ``make gatesim`` runs the synthesized netlist from unknown state in Icarus: every control output must be known from reset on, and a one-MCU grayscale frame and a link pair of 2 x 2 MBs, an intra frame and a predicted frame with skip, inter and intra MBs, must match the model, the pair with its reference writes.
 
 Protocol models
 ---------------

@@ -99,7 +99,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export SYNTH_MEMORY_MAX_BITS = 10752
 export MACRO_PLACE_HALO = 2 2
 
-# floorplan, placement and repair, the same for every module but the one utilization below
+# floorplan, placement and repair, the same for every module but the utilizations below
 # a core at 40 percent leaves room for hold buffers and for the pins of wide unit ports
 # jv_huff_tbl is 14 small macros and few cells: at 40 percent their halos take 80 percent of
 # the core and the power grid finds no channel between them (PDN-0179)

@@ -20,7 +20,7 @@ sys.path.insert(0, str(REPO / "dv" / "common"))
 from run_suites import read_suites, run_suite  # noqa: E402
 
 SUITES = ["top_regs", "top_frames", "top_review", "top_rules", "top_corner", "top_cover",
-          "top_link", "top_link_err", "top_recovery"]
+          "top_link", "top_link_err", "top_recovery", "top_recovery_rules"]
 # split the generated functions, because g++ takes over an hour on the one
 # unsplit function that evaluates the logic behind the inputs
 COVERAGE_ARGS = ["--build-arg=--coverage-line", "--build-arg=--coverage-user",
