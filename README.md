@@ -94,14 +94,14 @@ make lint elab test mutants
 | fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
 | mutants | all killed or proved equivalent, at most two waived | 35 of 36 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof (.ci/run at df60cc4) | mutants |
 | line and branch coverage, top_regs, top_frames, top_review, top_rules, top_corner, top_cover, top_link, top_link_err and top_recovery | 90% each | 100.00% of lines and 99.76% of branches after exclusions, 98.66% and 99.28% before (RTL of ba48dcf) | coverage |
-| gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met at 2af8987: outputs known from reset, a grayscale frame and a link pair (an intra and a predicted frame of 2 x 2 MBs with skip, inter and intra MBs) equal to the model, with the link pair's reference writes | gatesim |
+| gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met on the make synth netlist of 2be31db: outputs known from reset, a grayscale frame and a link pair (an intra and a predicted frame of 2 x 2 MBs with skip, inter and intra MBs) equal to the model, with the link pair's reference writes | gatesim |
 
 | synthesis, full size, before placement | cells | macros | worst setup slack | worst hold slack |
 | --- | --- | --- | --- | --- |
-| slow corner (WC) | 556,818 | 61 | +183.7 ps | -60.0 ps |
-| fast corner (BC) | 556,818 | 61 | +919.2 ps | -60.0 ps |
+| slow corner (WC) | 466,454 | 95 | +181.4 ps | -60.0 ps |
+| fast corner (BC) | 466,454 | 95 | +825.0 ps | -60.0 ps |
 
-The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit c78c051 and again, with the same figures, at 2af8987. The RTL changed after that (see the known issues) and was not synthesized whole again. The worst setup path at WC runs in jv_huff's builder, from a merge item's weight into the write data of a package RAM, and the next in jv_xfm's inverse transform. At the earlier commit ef36f89, before the reference map, the link-mode error handling and the length table in macros, the block had 594,607 cells and 53 macros with +234.3 ps at WC. Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
+The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit 2be31db. The RTL has changed since only by moving the transform weights into jv_xfm_pkg, which gives the same netlists of jv_xfm_row and jv_xfm_idct. The worst setup path at WC runs from apb_psel_i, with its input budget of 30 percent of the cycle, into an event counter of jv_regs, and the next ones in the products of jv_xfm's inverse row pass. Before recovery, the stores of jv_md_cand and jv_intra in macros and the later changes, the block had 556,818 cells and 61 macros with +183.7 ps at WC (2af8987). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
 make pnr lays the block out module by module, because the synthesized design had about 557,000 cells at 2af8987. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells and are laid out by their parts, each below 40,000 cells. A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the inverse column pass of jv_xfm is jv_xfm_idct at its widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. Two settings differ between modules: the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent, and the hold margin of jv_recw (25 instead of 10 ps), whose first layout missed hold at BC by 1.0 ps. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
 
@@ -189,7 +189,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros), and it is laid out at 20 percent.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
-- make synth and make gatesim were run at 2af8987. The recovery RTL, the column pass's output register and the later changes to jv_md_count and jv_md_bits (jv_md_lanes), jv_pack's header writers, jv_mbuf's early-end flag, the link path of jv_md and jv_intra without its fill handling, and the stores of jv_md_cand and jv_intra in macros were not synthesized whole or simulated at gate level. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 3 cycles per second in Icarus.
+- make gatesim ran on the make synth netlist of 2be31db, with the testbench of 48f4684, whose RTL gives the same netlist. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 18 cycles per second in Icarus.
 - Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing. M027's line in jv_intra is gone with the source store's move into a macro, so the row left the table and M031 was drawn from jv_intra in its place, as the control row of a draw of two.
 - Three backdoor tests of the RAM wrappers are skipped in the ASAP7 macro builds, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
