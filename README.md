@@ -93,7 +93,7 @@ make lint elab test mutants
 | every link MB within U + b + (n - 1) F <= BUDGET - 135 | proved | k-induction at depth 4, frames up to 3 x 3 MBs, 3 minutes | formal |
 | fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
 | mutants | all killed or proved equivalent, at most two waived | 35 of 36 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof (.ci/run at df60cc4) | mutants |
-| line and branch coverage, top_regs, top_frames, top_review, top_rules, top_corner, top_cover, top_link, top_link_err and top_recovery | 90% each | 100.00% of lines and 99.76% of branches after exclusions, 98.66% and 99.28% before (RTL of ba48dcf) | coverage |
+| line and branch coverage, top_regs, top_frames, top_review, top_rules, top_corner, top_cover, top_link, top_link_err, top_recovery and top_recovery_rules | 90% each | 100.00% of lines and 99.88% of branches after exclusions, 98.66% and 99.40% before (2bcc8cd) | coverage |
 | gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met on the make synth netlist of 2be31db: outputs known from reset, a grayscale frame and a link pair (an intra and a predicted frame of 2 x 2 MBs with skip, inter and intra MBs) equal to the model, with the link pair's reference writes | gatesim |
 
 | synthesis, full size, before placement | cells | macros | worst setup slack | worst hold slack |
@@ -179,7 +179,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - After a parity error on MB data, the first slice that uses the default set depends on the timing of the pipeline, as the specification allows. The test top_link_err: ParityMbData requires the switch by the first slice that starts at least 8 MBs after the failing look-up, a bound taken from the depth of the pipeline rather than from the specification.
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. make formal passed as a whole at 56a7961 in about 73 minutes (the guard's prove task 36 minutes, its check task 15), every task with a timeout. jv_md_decide changed after that commit, and its proof and cover tasks were run again alone at bb06bd1.
-- The coverage figure was measured before top_rules gained WideningShortOfLastRow and HeaderOnlyAheadInSlice, which reach two of its four uncovered branch arms (a later widening step of jv_md_loss whose range ends above the frame's last row, and a header-only link record taken after positions dropped inside its own slice), as a coverage run of top_rules alone showed. The other two are the wrap of the table-set identifier from 255 to 1 and the saturation of a histogram count. The last two run in huff_sets, which is not among the coverage suites, and the long suites and top_recovery_rules are not part of the figure.
+- Two branch arms are not covered by the coverage suites: the wrap of the table-set identifier from 255 to 1 and the saturation of a histogram count, both reached in huff_sets, which is not among the coverage suites. The long suites are not part of the figure.
 - jv_mbuf, jv_sym and jv_pack were laid out at the JPEG-only commit ee8f690, and jv_md whole. The link mode has changed them since, and jv_md is now laid out by its parts. Their layouts at the current RTL are not finished.
 - make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col (below), jv_xfm_quant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_md_slice, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard and jv_md_bits. The summary fails on each of them as missing.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
