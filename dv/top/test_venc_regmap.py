@@ -729,13 +729,6 @@ class LossEvents(LinkEventTest):
         await self.clear_events()
         return status
 
-    async def first_irq(self, limit):
-        for _ in range(limit):
-            await RisingEdge(self.dut.clk)
-            if self.dut.irq.value == 1:
-                return cycles_now()
-        return None
-
     async def body(self):
         banks = link_banks(70, 70)
         width, height = 48, 32

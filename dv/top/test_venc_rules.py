@@ -224,13 +224,6 @@ class LossQueueCapacity(RecoveryTest):
         await self.check_loss(label)
         return edges
 
-    async def first_irq(self, limit):
-        for _ in range(limit):
-            await RisingEdge(self.dut.clk)
-            if self.dut.irq.value == 1:
-                return cycles_now()
-        return None
-
     async def body(self):
         await self.start(quality=70, pauses="none", seed=520)
         await self.back_to_back([slice_report(0, index) for index in range(QUEUE_ENTRIES + 2)],

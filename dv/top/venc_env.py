@@ -10,7 +10,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_env, uvm_test
 
 from venc_agents import (
@@ -231,6 +231,14 @@ class VencTest(uvm_test):
 
     async def status(self):
         return await self.apb.read(regs.STATUS)
+
+    async def first_irq(self, limit):
+        """The cycle of the first edge within limit at which irq_o is high, or None."""
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if self.dut.irq.value == 1:
+                return cycles_now()
+        return None
 
     async def wait_quiet(self, limit=200_000):
         """Poll STATUS until no frame is open and no build runs."""
