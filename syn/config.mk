@@ -133,6 +133,11 @@ export JV_BLOCK_MODULES = $(foreach block,$(JV_BLOCKS),$(block) $(or $(JV_MODULE
 export SYNTH_CANONICALIZE_TCL = $(JV_REPO)/syn/pnr_blocks.tcl
 # an abstract has no GDS, so the blocks stay empty in the merged GDS
 export GDS_ALLOW_EMPTY = fake.*|jv_.*
+# with halos of 2 um the macro placer lined the core edges with blocks, and the hold buffers
+# of the pins along them found no site (DPL-0036). A 10 um halo keeps blocks that far from
+# the edges and from each other, and only its inner 2 um is closed to cells.
+export MACRO_PLACE_HALO = 10 10
+export MACRO_BLOCKAGE_HALO = 2
 # the power pins of a block are its M6 stripes, which the routing of the larger blocks
 # covers on M7, so the default macro grids fail (PDN-0006). The grid without macro grids
 # leaves the blocks' power pins unconnected.
