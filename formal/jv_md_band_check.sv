@@ -1,12 +1,5 @@
 `include "jv_assert.svh"
-
-// the proof reads the design with its own checks off and these as single-expression assertions
-`ifdef FORMAL
-`define JV_CHECK(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`else
-`define JV_CHECK(name, prop) `JV_ASSERT(name, prop)
-`endif
+`include "jv_check.svh"
 
 module jv_md_band_check
   import jv_pkg::*;

@@ -31,6 +31,7 @@ prep -top jv_md_decide_fv
 ../rtl/jv_ram_1r1w.sv
 ../rtl/jv_md_frame.sv
 ../rtl/jv_md_decide.sv
+jv_check.svh
 jv_fv.svh
 jv_fv_lanes.sv
 jv_md_decide_check.sv

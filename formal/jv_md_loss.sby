@@ -24,6 +24,7 @@ prep -top jv_md_loss_fv
 ../rtl/jv_ram_1r1w.sv
 ../rtl/jv_fifo.sv
 ../rtl/jv_md_loss.sv
+jv_check.svh
 jv_fv.svh
 jv_md_loss_check.sv
 jv_md_loss_fv.sv

@@ -21,6 +21,7 @@ prep -top jv_md_refmap_fv
 ../rtl/jv_assert.svh
 ../rtl/jv_pkg.sv
 ../rtl/jv_md_refmap.sv
+jv_check.svh
 jv_fv.svh
 jv_md_answer_check.sv
 jv_md_refmap_check.sv
