@@ -98,6 +98,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # and make elab fails on any writable array over 4,096 bits outside the macros
 export SYNTH_MEMORY_MAX_BITS = 10752
 export MACRO_PLACE_HALO = 2 2
+# with halos of 2 um the macro placer lined the core edges of jv_md_decide and jv_regs with
+# macros, and the hold buffers of the pins along them found no site (DPL-0036). A 10 um halo
+# keeps macros that far from the edges and from each other, and only its inner 2 um is
+# closed to cells.
+JV_WIDE_HALO = jv_md_decide jv_regs jv_xfm jv_md jv_huff jv_venc
+ifneq ($(filter $(JV_LAYOUT),$(JV_WIDE_HALO)),)
+export MACRO_PLACE_HALO = 10 10
+export MACRO_BLOCKAGE_HALO = 2
+endif
 
 # floorplan, placement and repair, the same for every module but the utilizations below
 # a core at 40 percent leaves room for hold buffers and for the pins of wide unit ports
@@ -133,11 +142,6 @@ export JV_BLOCK_MODULES = $(foreach block,$(JV_BLOCKS),$(block) $(or $(JV_MODULE
 export SYNTH_CANONICALIZE_TCL = $(JV_REPO)/syn/pnr_blocks.tcl
 # an abstract has no GDS, so the blocks stay empty in the merged GDS
 export GDS_ALLOW_EMPTY = fake.*|jv_.*
-# with halos of 2 um the macro placer lined the core edges with blocks, and the hold buffers
-# of the pins along them found no site (DPL-0036). A 10 um halo keeps blocks that far from
-# the edges and from each other, and only its inner 2 um is closed to cells.
-export MACRO_PLACE_HALO = 10 10
-export MACRO_BLOCKAGE_HALO = 2
 # the power pins of a block are its M6 stripes, which the routing of the larger blocks
 # covers on M7, so the default macro grids fail (PDN-0006). The grid without macro grids
 # leaves the blocks' power pins unconnected.
