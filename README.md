@@ -92,7 +92,7 @@ make lint elab test mutants
 | reference map and region checks exact, with the pending and rebuild rules | proved | k-induction at depth 4, up to 136 MB rows, under 20 s | formal |
 | every link MB within U + b + (n - 1) F <= BUDGET - 135 | proved | k-induction at depth 4, frames up to 3 x 3 MBs, 3 minutes | formal |
 | fallback bounds F of both sets, frame-start verdict, JPEG slice budget | bounded proof | depth 40 (11 minutes) and 48 (27 minutes), frames up to 3 x 2 MCUs | formal |
-| mutants | all killed or proved equivalent, at most two waived | 35 of 36 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof (.ci/run at df60cc4) | mutants |
+| mutants | all killed or proved equivalent, at most two waived | 35 of 36 killed, one of them by an eqy equivalence proof, and one waived as equivalent from reset by a SymbiYosys proof (.ci/run at 518008f) | mutants |
 | line and branch coverage, top_regs, top_frames, top_review, top_rules, top_corner, top_cover, top_link, top_link_err, top_recovery and top_recovery_rules | 90% each | 100.00% of lines and 99.88% of branches after exclusions, 98.66% and 99.40% before (2bcc8cd) | coverage |
 | gate-level netlist from unknown state | every control output known after reset, one frame equal to the model | met on the make synth netlist of 2be31db: outputs known from reset, a grayscale frame and a link pair (an intra and a predicted frame of 2 x 2 MBs with skip, inter and intra MBs) equal to the model, with the link pair's reference writes | gatesim |
 
@@ -174,7 +174,6 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - The drop-and-refresh target is measured on 80x32 frames under make test. The 1920x1080 run (top_recovery_full_frame, make test-long) is written and was not run, and the link-mode cycle figure with refresh on and reports arriving on 1920x1080 was not measured.
 - The specification bounds the cycle after which a report is seen only loosely, 20 (q + 1) cycles with q reports ahead, counted to the acceptance of an MB's header beat. top_recovery_rules: ReportBound accepts the header of the first MB after the reports exactly at the bound, but that MB's region check waits for its 72 sample beats, so a block that applied a report up to about 70 cycles late would still pass. Between the bound and the idle points at which top_recovery compares streams byte for byte, the recovery rules are checked on every MB.
 - The refresh records are compared modulo 2^10 and the left rule is kept as one bit per column, both exact only because no record falls 2^9 frames behind another, which holds because every size change is coded as an intra frame.
-- top_recovery took 1,206 s in .ci/run at df60cc4 on a machine loaded by two layouts, more than the 10 minutes aimed at for a suite.
 - The Murphi models leave out JPEG and rejected frames in the taint run, reports and header drops in the convergence run, and changes of size, VRANGE, SLICE.ROWS and W, parity and write errors, reset and the set identifier wrap in both (test plan, section "Protocol models").
 - After a parity error on MB data, the first slice that uses the default set depends on the timing of the pipeline, as the specification allows. The test top_link_err: ParityMbData requires the switch by the first slice that starts at least 8 MBs after the failing look-up, a bound taken from the depth of the pipeline rather than from the specification.
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
