@@ -98,11 +98,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # and make elab fails on any writable array over 4,096 bits outside the macros
 export SYNTH_MEMORY_MAX_BITS = 10752
 export MACRO_PLACE_HALO = 2 2
-# with halos of 2 um the macro placer lined the core edges of jv_md_decide and jv_regs with
-# macros, and the hold buffers of the pins along them found no site (DPL-0036). A 10 um halo
-# keeps macros that far from the edges and from each other, and only its inner 2 um is
-# closed to cells.
-JV_WIDE_HALO = jv_md_decide jv_regs jv_xfm jv_md jv_huff jv_venc
+# with halos of 2 um the macro placer lined the core edges of jv_md_decide, jv_md_cand and
+# jv_regs with macros, and the hold buffers of the pins along them found no site (DPL-0036).
+# A 10 um halo keeps macros that far from the edges and from each other, and only its inner
+# 2 um is closed to cells.
+JV_WIDE_HALO = jv_md_decide jv_md_cand jv_regs jv_xfm jv_md jv_huff jv_venc
 ifneq ($(filter $(JV_LAYOUT),$(JV_WIDE_HALO)),)
 export MACRO_PLACE_HALO = 10 10
 export MACRO_BLOCKAGE_HALO = 2
@@ -116,6 +116,9 @@ JV_UTILIZATION_jv_huff_tbl = 20
 # at 40 percent the macros of the unit layouts took the rows next to the pins, and detailed
 # placement found no site for the output buffers of jv_regs (DPL-0036)
 JV_UTILIZATION_jv_regs = 25
+# with the wide halos the macros of jv_md_decide did not fit a core at 40 percent (MPL-0004)
+JV_UTILIZATION_jv_md_decide = 25
+JV_UTILIZATION_jv_md_cand = 25
 JV_UTILIZATION_jv_xfm = 25
 JV_UTILIZATION_jv_md = 25
 JV_UTILIZATION_jv_huff = 25
