@@ -35,6 +35,10 @@ LAYOUT_SOURCE ?= $(REPO)
 ORFS_SCRATCH = $(MAKE) -C $(PNR_DIR)/$*.synth -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR)/$*.synth \
   JV_LAYOUT=$* NUM_CORES=$(NUM_CORES)
 STAMP = $(PYTHON) $(REPO)/tools/pnr_stamp.py --flow $(FLOW_HOME)
+# a layout with blocks also checks that its grid reaches every block's power pins
+WITH_BLOCKS = $(foreach layout,$(PNR_MODULES),$(if $(PNR_BLOCKS_$(layout)),$(layout)))
+POWER_CHECK = $(if $(PNR_BLOCKS_$*),--power-script $(REPO)/syn/pnr_power.tcl)
+REPORT = $(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix --with-blocks ,$(WITH_BLOCKS))
 
 .PHONY: synth pnr pnr-report
 
@@ -51,12 +55,11 @@ synth:
 # the summary fails on a missing module, so make pnr fails while one still waits
 pnr:
 	$(MAKE) -k $(addprefix pnr-,$(PNR_MODULES)); status=$$?; \
-	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING)) && \
-	exit $$status
+	$(REPORT) $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING)) && exit $$status
 
 # the summary of the layouts already run
 pnr-report:
-	$(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING))
+	$(REPORT) $(addprefix $(PNR_DIR)/,$(PNR_MODULES) $(PNR_WAITING))
 
 # the scratch synthesis becomes the first step of a layout that runs again, and the check
 # exits with 3 for a layout that runs
@@ -64,14 +67,15 @@ pnr-%:
 	rm -rf $(PNR_DIR)/$*.synth
 	mkdir -p $(PNR_DIR)/$*.synth
 	$(ORFS_SCRATCH) DESIGN_CONFIG=$(CONFIG) synth
-	$(STAMP) --config $(CONFIG) --check-script $(REPO)/syn/pnr_check.tcl \
+	$(STAMP) --config $(CONFIG) --check-script $(REPO)/syn/pnr_check.tcl $(POWER_CHECK) \
 	  check $(PNR_DIR)/$* $(PNR_DIR)/$*.synth; \
 	case $$? in \
 	0) rm -rf $(PNR_DIR)/$*.synth ;; \
 	3) rm -rf $(PNR_DIR)/$* && mv $(PNR_DIR)/$*.synth $(PNR_DIR)/$* && \
 	  $(ORFS_UNIT) finish && \
 	  $(ORFS_UNIT) run RUN_SCRIPT=$(REPO)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=6_3_check && \
-	  $(STAMP) --config $(CONFIG) --check-script $(REPO)/syn/pnr_check.tcl \
+	  $(if $(POWER_CHECK),$(ORFS_UNIT) run RUN_SCRIPT=$(REPO)/syn/pnr_power.tcl RUN_LOG_NAME_STEM=6_4_power && ) \
+	  $(STAMP) --config $(CONFIG) --check-script $(REPO)/syn/pnr_check.tcl $(POWER_CHECK) \
 	    write $(PNR_DIR)/$* $(PNR_DIR)/$* ;; \
 	*) exit 1 ;; \
 	esac
@@ -111,5 +115,6 @@ pnr-stamp-%:
 	  { echo "FAIL: $(LAYOUT_SOURCE) does not lay out $* by that name"; exit 1; }
 	$(ORFS_SCRATCH) DESIGN_CONFIG=$(LAYOUT_SOURCE)/syn/config.mk synth
 	$(STAMP) --config $(LAYOUT_SOURCE)/syn/config.mk --check-script $(LAYOUT_SOURCE)/syn/pnr_check.tcl \
+	  $(if $(PNR_BLOCKS_$*),--power-script $(LAYOUT_SOURCE)/syn/pnr_power.tcl) \
 	  write $(PNR_DIR)/$* $(PNR_DIR)/$*.synth
 	rm -rf $(PNR_DIR)/$*.synth

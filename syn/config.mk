@@ -131,6 +131,12 @@ JV_HOLD_MARGIN_jv_recw = 25
 export HOLD_SLACK_MARGIN ?= $(or $(JV_HOLD_MARGIN_$(JV_LAYOUT)),10)
 export PRE_CTS_TCL = $(JV_REPO)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JV_REPO)/syn/pnr_repair.tcl
+# a part or a unit laid out whole becomes a macro of a larger layout, so it routes no higher
+# than M6 and leaves M7 to the straps that reach its M6 power stripes. A layout with blocks
+# routes on M7 beside its own straps, which the layout above reaches on M8.
+ifeq ($(JV_BLOCKS)$(filter jv_venc,$(JV_LAYOUT)),)
+export MAX_ROUTING_LAYER = M6
+endif
 
 # a layout with blocks finds each block's abstract in the block's layout folder beside its
 # own (make -C syn abstract-<block>). Synthesis types each instance as its block in
@@ -145,8 +151,6 @@ export JV_BLOCK_MODULES = $(foreach block,$(JV_BLOCKS),$(block) $(or $(JV_MODULE
 export SYNTH_CANONICALIZE_TCL = $(JV_REPO)/syn/pnr_blocks.tcl
 # an abstract has no GDS, so the blocks stay empty in the merged GDS
 export GDS_ALLOW_EMPTY = fake.*|jv_.*
-# the power pins of a block are its M6 stripes, which the routing of the larger blocks
-# covers on M7, so the default macro grids fail (PDN-0006). The grid without macro grids
-# leaves the blocks' power pins unconnected.
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+# a grid whose straps cross the power stripes of the blocks on the layer above them
+export PDN_TCL = $(JV_REPO)/syn/pnr_grid.tcl
 endif

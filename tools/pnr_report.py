@@ -1,11 +1,12 @@
 """Summarize the routed layouts written by make pnr, one work folder per module.
 
-usage: python tools/pnr_report.py MODULE_DIR [MODULE_DIR ...]
+usage: python tools/pnr_report.py [--with-blocks LAYOUT ...] MODULE_DIR [MODULE_DIR ...]
 
 Each folder is named by its layout (a unit, a part of one, a unit with its parts as macros
 or the block with its units as macros, syn/config.mk) and must hold that layout's logs; a
-missing folder, log or figure fails the module. The stamp written by make pnr tells whether
-the layout was run or kept and from which commit it was made.
+missing folder, log or figure fails the module. A layout named by --with-blocks must also
+hold the power check of its macros. The stamp written by make pnr tells whether the layout
+was run or kept and from which commit it was made.
 """
 
 import argparse
@@ -17,6 +18,7 @@ from pathlib import Path
 from syn_report import sections
 
 CORNERS = ("WC", "BC")
+SUPPLIES = ("VDD", "VSS")
 
 
 def worst_slack(lines):
@@ -44,7 +46,39 @@ def elapsed_seconds(text):
     return total
 
 
-def unit_summary(folder):
+def power_summary(folder, row, errors):
+    log = one_file(folder, f"logs/*/{folder.name}/*/6_4_power.log", errors, "power check log")
+    found = sections(log.read_text(errors="replace")) if log else {}
+    unpowered = set()
+    row["unpowered"] = None
+    for net in SUPPLIES:
+        if f"power {net}" not in found:
+            errors.append(f"power check of {net} missing")
+            return
+        landed = {}
+        for line in found[f"power {net}"]:
+            fields = line.split()
+            if len(fields) == 3 and fields[2].isdigit():
+                landed[fields[0]] = int(fields[2])
+        if not landed or len(landed) != row.get("macros"):
+            errors.append(f"power check of {net} lists {len(landed)} macros of {show(row.get('macros'), 'd')}")
+        missed = sorted(inst for inst, vias in landed.items() if not vias)
+        if missed:
+            listed = ", ".join(missed[:3]) + (", ..." if len(missed) > 3 else "")
+            errors.append(f"{len(missed)} macros off the {net} grid ({listed})")
+        unpowered.update(missed)
+
+        grid = [name for name in found if re.fullmatch(rf"grid {net} [01]", name)]
+        if not grid:
+            errors.append(f"grid check of {net} missing")
+        elif grid[0].endswith("0"):
+            errors.append(f"{net} grid has unconnected shapes or instances (check_power_grid)")
+    if "end" not in found:
+        errors.append("power check log ends early")
+    row["unpowered"] = len(unpowered)
+
+
+def unit_summary(folder, with_blocks):
     errors = []
     row = {"unit": folder.name}
     if not folder.is_dir():
@@ -65,6 +99,8 @@ def unit_summary(folder):
         errors.append(f"nets left unrouted ({show(row.get('unrouted'), 'd')})")
     if check and "end" not in found:
         errors.append("check log ends early")
+    if with_blocks:
+        power_summary(folder, row, errors)
 
     for corner in CORNERS:
         for kind in ("setup", "hold"):
@@ -114,18 +150,22 @@ def show(value, form):
 
 def main():
     parser = argparse.ArgumentParser(description="print the layout summary of each module")
+    parser.add_argument("--with-blocks", action="append", default=[], metavar="LAYOUT",
+                        help="a layout with blocks, whose power check is required")
     parser.add_argument("unit_dirs", nargs="+", type=Path)
     args = parser.parse_args()
 
-    heads = ["module", "cells", "macros", "unrouted", "drc"]
+    heads = ["module", "cells", "macros", "unpowered", "unrouted", "drc"]
     heads += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
     heads += ["minutes", "peak GB", "layout", "commit"]
     print("  ".join(f"{head:>10}" for head in heads))
 
     failures = []
     for folder in args.unit_dirs:
-        row, errors = unit_summary(folder)
+        with_blocks = folder.name in args.with_blocks
+        row, errors = unit_summary(folder, with_blocks)
         cells = [row["unit"], show(row.get("cells"), "d"), show(row.get("macros"), "d")]
+        cells += [show(row.get("unpowered"), "d") if with_blocks else "-"]
         cells += [show(row.get("unrouted"), "d"), show(row.get("drc"), "d")]
         for corner in CORNERS:
             cells += [show(row.get(f"{kind} {corner}"), ".1f") for kind in ("setup", "hold")]

@@ -1,7 +1,7 @@
 """Check or write the stamp that lets make pnr keep a layout whose inputs are unchanged.
 
 usage: python tools/pnr_stamp.py --flow FLOW_HOME --config CONFIG --check-script TCL
-         {check,write} LAYOUT_DIR SYNTH_DIR
+         [--power-script TCL] {check,write} LAYOUT_DIR SYNTH_DIR
 """
 
 import argparse
@@ -90,6 +90,8 @@ def inputs(args, synth_dir, name):
 
     # paths in the source tree are named from its root, and every file named is read whole
     files = [values["SDC_FILE"], str(Path(args.check_script).resolve())]
+    if args.power_script:
+        files.append(str(Path(args.power_script).resolve()))
     for var in names:
         value = values[var].replace(repo + "/", "$(JV_REPO)/")
         lines.append(f"variable {var} {value}")
@@ -118,11 +120,14 @@ def read_stamp(layout_dir):
     return header, lines[3:]
 
 
-def finished(layout_dir):
+def finished(layout_dir, power):
     name = layout_dir.name
-    checks = sorted(layout_dir.glob(f"logs/*/{name}/*/6_3_check.log"))
     final = sorted(layout_dir.glob(f"results/*/{name}/*/6_final.odb"))
-    return len(checks) == 1 and len(final) == 1 and "\n== end" in checks[0].read_text(errors="replace")
+    for stem in ("6_3_check", "6_4_power") if power else ("6_3_check",):
+        logs = sorted(layout_dir.glob(f"logs/*/{name}/*/{stem}.log"))
+        if len(logs) != 1 or "\n== end" not in logs[0].read_text(errors="replace"):
+            return False
+    return len(final) == 1
 
 
 def write_stamp(layout_dir, commit, outcome, lines):
@@ -136,7 +141,7 @@ def check(args, layout_dir, synth_dir):
     if not layout_dir.is_dir():
         print(f"{name}: layout runs, none was made")
         return RUN
-    if not finished(layout_dir):
+    if not finished(layout_dir, args.power_script):
         print(f"{name}: layout runs, the one in {layout_dir} did not finish")
         return RUN
     if stamp is None:
@@ -157,7 +162,7 @@ def check(args, layout_dir, synth_dir):
 
 def write(args, layout_dir, synth_dir):
     name = layout_dir.name
-    if not finished(layout_dir):
+    if not finished(layout_dir, args.power_script):
         raise SystemExit(f"FAIL: {layout_dir} holds no finished layout of {name}")
 
     # a layout made earlier is stamped only from a tree that synthesizes to its own netlist
@@ -180,6 +185,7 @@ def main():
     parser.add_argument("--flow", required=True, help="FLOW_HOME of the OpenROAD flow")
     parser.add_argument("--config", required=True, type=Path, help="syn/config.mk of the source tree")
     parser.add_argument("--check-script", required=True, help="syn/pnr_check.tcl of the source tree")
+    parser.add_argument("--power-script", help="syn/pnr_power.tcl of the source tree, for a layout with blocks")
     parser.add_argument("command", choices=("check", "write"))
     parser.add_argument("layout_dir", type=Path, help="layout folder, named by its layout")
     parser.add_argument("synth_dir", type=Path, help="folder of the flow's synthesis of the same layout")
