@@ -103,56 +103,94 @@ make lint elab test mutants
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit 2be31db. The RTL has changed since only by moving the transform weights into jv_xfm_pkg, which gives the same netlists of jv_xfm_row and jv_xfm_idct. The worst setup path at WC runs from apb_psel_i, with its input budget of 30 percent of the cycle, into an event counter of jv_regs, and the next ones in the products of jv_xfm's inverse row pass. Before recovery, the stores of jv_md_cand and jv_intra in macros and the later changes, the block had 556,818 cells and 61 macros with +183.7 ps at WC (2af8987). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out module by module, because the synthesized design had about 557,000 cells at 2af8987. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells and are laid out by their parts, each below 40,000 cells. A part is named by its layout (syn/config.mk, JV_PARTS). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the inverse column pass of jv_xfm is jv_xfm_idct at its widths). jv_regs_qt is laid out as its shapes of jv_ram_1r1w, one layout for each shape standing for all its copies. Every module runs through the stock OpenROAD flow alone, from the same config (syn/config.mk, JV_LAYOUT naming the module) and the same SDC as make synth, which gives every port of a module the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. Two settings differ between modules: the core utilization of jv_huff_tbl (20 instead of 40 percent), whose 14 small macros leave the power grid no channel at 40 percent, and the hold margin of jv_recw (25 instead of 10 ps), whose first layout missed hold at BC by 1.0 ps. A module's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the module has instances, because every input bit of a wide port needs hold buffers against the propagated clock. An unrouted net, a router DRC violation, negative setup or hold slack, or a missing or unparsed report fails the target, and so does a module of the waiting list until it is restructured and laid out. make pnr-report prints the summary of the layouts already run.
+make pnr lays the block out in three levels, because the synthesized design has about 466,000 cells. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells, so each of their parts is laid out alone, below 40,000 cells, and the unit is then laid out with its parts as macros. The block is laid out last with its nine units as macros. Every cell is in exactly one layout: a part's cells in the part's own, the logic in a unit's top (jv_regs_qt, jv_xfm_inverse, jv_md_link and jv_md_feed included) in the unit's, and the glue of jv_venc in the block's. A part is named by its layout (syn/config.mk, JV_BLOCKS_<unit>). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the inverse column pass of jv_xfm is jv_xfm_idct at its widths), and jv_regs_qt's copies of jv_ram_1r1w are laid out once for each shape.
 
-make pnr-<module> first runs the flow's synthesis step for the module alone. A finished layout in the module's folder is kept when its stamp matches, and otherwise the folder is removed and the module is laid out again from that synthesis. The stamp (pnr.stamp in the layout folder) holds the commit that the layout was made from and a SHA-256 of every input that the flow reads after synthesis: the synthesized netlist without its source attributes, the SDC, syn/pnr_repair.tcl, syn/pnr_check.tcl, the OpenROAD version, the value that the flow gives each variable that syn/config.mk sets for the module, and the contents of every file those values name. A change to syn/config.mk that does not reach a module keeps its layout, and a layout without a stamp is never kept. make -C syn pnr-stamp-<module> LAYOUT_SOURCE=<tree> stamps a finished layout from the source tree it was made from, and refuses a tree whose synthesis gives another netlist or SDC than the layout's own. The summary shows for each module whether its layout was run or kept, and the commit in its stamp. The stamp does not cover the flow's own scripts or the platform files other than the LEF and LIB lists.
+Every layout runs through the stock OpenROAD flow from the same config (syn/config.mk, JV_LAYOUT naming the layout) and the same SDC as make synth, which gives every port of a layout the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. A layout's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the layout has instances, because every input bit of a wide port needs hold buffers against the propagated clock. A layout is placed at 40 percent core utilization with macro halos of 2 um, repairs hold with a margin of 10 ps and routes up to M7, except where the table below says otherwise, each with its reason in syn/config.mk:
 
-The figures below are slack on extracted parasitics, each at the commit of main that the module was laid out from, measured by make pnr-<module> and summarized by make pnr-report. Each layout carries a stamp made from the tree it was laid out from. make pnr's check before a layout was run for each of them before the column pass of jv_xfm gained its output register, and every layout of the table but jv_huff_tbl's was kept, because the module's netlist and flow inputs were unchanged. jv_huff_tbl and jv_xfm_dequant were laid out at 05d7660 and are unchanged since. The netlist of jv_xfm_col has changed since its layout, and so has that of jv_md_slice, which now holds the loss unit and the refresh band, so both run again, while that of jv_xfm_row has not.
+| setting | layouts | value |
+| --- | --- | --- |
+| core utilization | jv_huff_tbl, whose 14 small macros leave the power grid no channel at 40 percent | 20 percent |
+| core utilization | jv_md_decide, jv_md_cand, the four unit layouts and jv_venc, whose macros and halos leave too few sites at 40 percent | 25 percent |
+| macro halo | jv_md_decide, jv_md_cand, the unit layouts and jv_venc, where halos of 2 um let the macro placer line the core edges and the hold buffers of the pins there found no site | 10 um, of which the inner 2 um is closed to cells |
+| hold margin | jv_recw, whose first layout missed hold at BC by 1.0 ps | 25 ps |
+| top routing layer | every part and every unit laid out whole, which become macros of a larger layout | M6 |
+| power grid | the unit layouts and jv_venc | the platform's grid with straps that reach the blocks (below) |
 
-| module | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
+Once a layout has finished, make -C syn abstract-<layout> runs the flow's generate_abstract, which writes its macro view and a timing model at the slow and fast corners from the routed netlist and its extracted parasitics. The abstract of a part that is a module at given parameters is renamed after the part's layout, and the unit's synthesis types each instance as the layout whose parameters it has (syn/pnr_blocks.tcl). That synthesis fails on an instance of a part at other parameters than its layout, on a port width that differs from the abstract, and on a part without an instance. A part whose layout misses its timing still gives its abstract, so that its unit's layout times the paths through it, and the summary fails on the part.
+
+make pnr times the paths across part boundaries after layout, in the layout of their unit, through the parts' timing models and over the unit's own extracted wires. Paths across unit boundaries are timed the same way in the layout of jv_venc. Only the block's own ports keep the budgets of 30 percent of the cycle, and the budgets of a part's ports serve its own layout alone.
+
+A part or a unit laid out whole routes no higher than M6. The grid of a layout with blocks (syn/pnr_grid.tcl) adds straps on M7 over the whole core, which cross the blocks' power stripes on M6 and connect to them, and straps on M8 where a block is itself a unit with its parts as macros. After routing, every layout with blocks is checked for grid vias on the power pins of every block and by check_power_grid on VDD and VSS (syn/pnr_power.tcl).
+
+An unrouted net, a router DRC violation, negative setup or hold slack, a block off the power grid, or a missing or unparsed report fails the target. make pnr runs every layout that it can (make -k), so a failed part stops only the layouts that contain it, and the summary lists every layout and fails on a missing or failing one. make pnr-report prints the summary of the layouts already run.
+
+make pnr-<layout> first runs the flow's synthesis step for the layout alone. A finished layout in the layout's folder is kept when its stamp matches, and otherwise the folder is removed and the layout runs again from that synthesis. The stamp (pnr.stamp in the layout folder) holds the commit that the layout was made from and a SHA-256 of every input that the flow reads after synthesis: the synthesized netlist without its source attributes, the SDC, syn/pnr_repair.tcl, syn/pnr_check.tcl, the OpenROAD version, the value that the flow gives each variable that syn/config.mk sets for the layout, and the contents of every file those values name. A change to syn/config.mk that does not reach a module keeps its layout, and a layout without a stamp is never kept. make -C syn pnr-stamp-<layout> LAYOUT_SOURCE=<tree> stamps a finished layout from the source tree it was made from, and refuses a tree whose synthesis gives another netlist or SDC than the layout's own. The summary shows for each layout whether it was run or kept, and the commit in its stamp. The stamp of a layout with blocks also covers the abstracts of its blocks and syn/pnr_power.tcl. The stamp does not cover the flow's own scripts or the platform files other than the LEF and LIB lists.
+
+The figures below are slack on extracted parasitics, measured by make pnr-<layout> at the commit in its stamp and summarized by make pnr-report. The table lists every layout of make pnr, and a layout that has not been run with the final settings of syn/config.mk (the M6 routing limit, the wide halos and the utilizations above) says so. The known issues give the best figures of those layouts from earlier settings.
+
+| layout | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jv_regs_div | jv_regs | 349 | 0 | 0 | 0 | +992.6 ps | +47.5 ps | +1,224.2 ps | +8.6 ps | 562db19 |
-| jv_huff_tbl | jv_huff | 2,144 | 14 | 0 | 0 | +412.6 ps | +68.6 ps | +951.7 ps | +6.3 ps | 05d7660 |
-| jv_xfm_dequant | jv_xfm | 4,541 | 0 | 0 | 0 | +633.0 ps | +59.8 ps | +1,052.2 ps | +10.6 ps | 05d7660 |
-| jv_huff_rom | jv_huff | 2,267 | 0 | 0 | 0 | +163.4 ps | +63.5 ps | +502.0 ps | +14.2 ps | 562db19 |
-| jv_regs_qt_qcol | jv_regs | 1,767 | 0 | 0 | 0 | +895.8 ps | +43.9 ps | +1,162.6 ps | +8.9 ps | ef36f89 |
-| jv_regs_qt_rcp | jv_regs | 4,460 | 0 | 0 | 0 | +775.1 ps | +55.2 ps | +1,123.4 ps | +9.4 ps | ef36f89 |
-| jv_huff_len | jv_huff | 4,121 | 8 | 0 | 0 | +425.6 ps | +74.7 ps | +947.1 ps | +6.6 ps | 706f5a2 |
-| jv_xfm_row | jv_xfm | 16,231 | 0 | 0 | 0 | +50.9 ps | +71.8 ps | +755.9 ps | +5.8 ps | 706f5a2 |
-| jv_recw | jv_recw | 10,342 | 2 | 0 | 0 | +289.8 ps | +97.8 ps | +557.1 ps | +17.1 ps | 2af8987 |
-| jv_huff_build | jv_huff | 26,239 | 12 | 0 | 0 | +113.6 ps | +67.7 ps | +827.9 ps | +4.2 ps | 2af8987 |
-| jv_regs_qt_q | jv_regs | 12,903 | 0 | 0 | 0 | +478.6 ps | +69.9 ps | +977.2 ps | +8.7 ps | 2af8987 |
-| jv_xfm_col | jv_xfm | 32,914 | 0 | 0 | 0 | -274.5 ps (fails) | +62.9 ps | +597.8 ps | +5.8 ps | 2af8987 |
-| jv_md_slice | jv_md | 5,201 | 0 | 0 | 0 | +501.0 ps | +54.3 ps | +655.7 ps | +5.6 ps | bb06bd1 |
+| jv_mbuf | jv_mbuf | not laid out with the final settings | | | | | | | | |
+| jv_recw | jv_recw | 10,291 | 2 | 0 | 0 | +369.5 ps | +99.1 ps | +593.9 ps | +19.8 ps | 21e0519 |
+| jv_sym | jv_sym | not laid out with the final settings | | | | | | | | |
+| jv_pack | jv_pack | not laid out with the final settings | | | | | | | | |
+| jv_intra | jv_intra | not laid out with the final settings | | | | | | | | |
+| jv_regs_div | jv_regs | 347 | 0 | 0 | 0 | +987.9 ps | +45.5 ps | +1,223.0 ps | +8.3 ps | 21e0519 |
+| jv_regs_qt_rcp | jv_regs | 4,490 | 0 | 0 | 0 | +839.2 ps | +52.8 ps | +1,114.5 ps | +9.8 ps | 21e0519 |
+| jv_regs_qt_qcol | jv_regs | 1,781 | 0 | 0 | 0 | +1,005.6 ps | +48.0 ps | +1,211.2 ps | +9.9 ps | 21e0519 |
+| jv_regs_qt_q | jv_regs | 12,887 | 0 | 0 | 0 | +502.8 ps | +70.5 ps | +974.3 ps | +8.7 ps | 21e0519 |
+| jv_regs | jv_regs | not laid out with the final settings | | | | | | | | |
+| jv_xfm_row | jv_xfm | 16,210 | 0 | 0 | 0 | +48.6 ps | +71.8 ps | +754.6 ps | +6.2 ps | 21e0519 |
+| jv_xfm_col | jv_xfm | not laid out with the final settings | | | | | | | | |
+| jv_xfm_quant | jv_xfm | not laid out with the final settings | | | | | | | | |
+| jv_xfm_dequant | jv_xfm | 4,543 | 0 | 0 | 0 | +616.7 ps | +52.7 ps | +1,045.2 ps | +10.2 ps | 21e0519 |
+| jv_xfm_idct_col | jv_xfm | not laid out with the final settings | | | | | | | | |
+| jv_xfm_idct_row | jv_xfm | not laid out with the final settings | | | | | | | | |
+| jv_xfm | jv_xfm | not laid out with the final settings | | | | | | | | |
+| jv_md_slice | jv_md | not laid out with the final settings | | | | | | | | |
+| jv_md_bits | jv_md | 9,359 | 0 | 0 | 0 | +46.0 ps | +69.4 ps | +748.9 ps | +7.6 ps | 21e0519 |
+| jv_md_guard | jv_md | 11,382 | 0 | 0 | 0 | +202.9 ps | +68.9 ps | +855.4 ps | +7.5 ps | 21e0519 |
+| jv_md_count | jv_md | 12,640 | 0 | 0 | 0 | +55.8 ps | +68.0 ps | +451.0 ps | +8.0 ps | 21e0519 |
+| jv_md_decide | jv_md | 32,113 | 4 | 0 | 0 | -3.7 ps (fails) | +69.7 ps | +428.0 ps | +7.1 ps | 21e0519 |
+| jv_md_cand | jv_md | not laid out with the final settings | | | | | | | | |
+| jv_md | jv_md | not laid out with the final settings | | | | | | | | |
+| jv_huff_tbl | jv_huff | 2,138 | 14 | 0 | 0 | +404.9 ps | +68.0 ps | +946.5 ps | +6.0 ps | 21e0519 |
+| jv_huff_rom | jv_huff | 2,266 | 0 | 0 | 0 | +176.3 ps | +62.6 ps | +506.8 ps | +14.0 ps | 21e0519 |
+| jv_huff_len | jv_huff | 4,140 | 8 | 0 | 0 | +421.8 ps | +74.2 ps | +949.9 ps | +9.5 ps | 21e0519 |
+| jv_huff_build | jv_huff | not laid out with the final settings | | | | | | | | |
+| jv_huff_hist | jv_huff | not laid out with the final settings | | | | | | | | |
+| jv_huff_dht | jv_huff | not laid out with the final settings | | | | | | | | |
+| jv_huff | jv_huff | not laid out with the final settings | | | | | | | | |
+| jv_venc | jv_venc | not laid out with the final settings | | | | | | | | |
 
 Parts of the units past 40,000 cells, with their cells after synthesis alone (make synth's flow step). The rows of jv_regs and jv_huff are from ee8f690, those of jv_xfm and jv_md from the RTL of 04f3087 with the link fill path removed, jv_md_cand's from bb06bd1, jv_xfm_col's from 66452c1, with its output register, and jv_md_slice's from 152a6b7, with the loss unit and the refresh band. jv_intra has 29,444 cells after synthesis alone at bb06bd1 and is laid out whole.
 
-| unit | part | module and parameters | cells after synthesis | copies in the unit | laid out |
+| unit | part | module and parameters | cells after synthesis | copies in the unit | laid out with the final settings |
 | --- | --- | --- | --- | --- | --- |
 | jv_regs | jv_regs_div | jv_regs_div | 259 | 1 | yes |
 | jv_regs | jv_regs_qt_q | jv_ram_1r1w, 256 x 8 (quantization table, APB and packer copies) | 11,102 | 2 | yes |
 | jv_regs | jv_regs_qt_rcp | jv_ram_1r1w, 32 x 21 (reciprocals, one per row v) | 3,662 | 8 | yes |
 | jv_regs | jv_regs_qt_qcol | jv_ram_1r1w, 32 x 8 (quantization entries by column) | 1,411 | 8 | yes |
 | jv_xfm | jv_xfm_row | jv_xfm_row, IN_W 9, OUT_W 20, SHIFT 9, META_W 11 (row pass) | 14,190 | 1 | yes |
-| jv_xfm | jv_xfm_col | jv_xfm_col, META_W 11 (column pass, jv_xfm_row at IN_W 20, OUT_W 20, SHIFT 20 with an output register) | 31,602 | 1 | first attempt missed setup at WC, not yet with the output register |
-| jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | not yet |
+| jv_xfm | jv_xfm_col | jv_xfm_col, META_W 11 (column pass, jv_xfm_row at IN_W 20, OUT_W 20, SHIFT 20 with an output register) | 31,602 | 1 | no, with the earlier settings only |
+| jv_xfm | jv_xfm_quant | jv_xfm_quant, META_W 11 | 27,415 | 1 | no |
 | jv_xfm | jv_xfm_dequant | jv_xfm_dequant, META_W 11 (dequantizer of the inverse transform) | 3,750 | 1 | yes |
-| jv_xfm | jv_xfm_idct_col | jv_xfm_idct, IN_W 13, OUT_W 20, SHIFT 13, META_W 11 (inverse column pass) | 20,825 | 1 | not yet |
-| jv_xfm | jv_xfm_idct_row | jv_xfm_idct, IN_W 20, OUT_W 17, SHIFT 24, META_W 11 (inverse row pass) | 29,920 | 1 | not yet |
-| jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | not yet |
-| jv_huff | jv_huff_build | jv_huff_build (builder, 12 macros) | 19,929 | 1 | yes |
+| jv_xfm | jv_xfm_idct_col | jv_xfm_idct, IN_W 13, OUT_W 20, SHIFT 13, META_W 11 (inverse column pass) | 20,825 | 1 | no |
+| jv_xfm | jv_xfm_idct_row | jv_xfm_idct, IN_W 20, OUT_W 17, SHIFT 24, META_W 11 (inverse row pass) | 29,920 | 1 | no |
+| jv_huff | jv_huff_hist | jv_huff_hist (histograms, 8 macros) | 31,304 | 1 | no |
+| jv_huff | jv_huff_build | jv_huff_build (builder, 12 macros) | 19,929 | 1 | no, with the earlier settings only |
 | jv_huff | jv_huff_tbl | jv_huff_tbl (code tables, 14 macros) | 1,211 | 1 | yes, at 20 percent utilization |
-| jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | not yet |
+| jv_huff | jv_huff_dht | jv_huff_dht (DHT store, in flops) | 30,380 | 1 | no |
 | jv_huff | jv_huff_rom | jv_huff_rom (default tables, no clock) | 2,432 | 1 | yes |
 | jv_huff | jv_huff_len | jv_huff_len (length copies, 8 macros) | 2,185 | 1 | yes |
-| jv_md | jv_md_cand | jv_md_cand (candidate sample and reconstruction stores, 31 macros) | 22,832 | 1 | not yet |
-| jv_md | jv_md_decide | jv_md_decide with jv_md_frame (4 macros) | 18,078 | 1 | not yet |
-| jv_md | jv_md_count | jv_md_count with jv_md_lanes (JPEG bit counter) | 9,474 | 1 | not yet |
-| jv_md | jv_md_guard | jv_md_guard (rate guard) | 9,254 | 1 | not yet |
-| jv_md | jv_md_bits | jv_md_bits with jv_md_lanes (link candidates' bit count) | 8,386 | 1 | not yet |
-| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap, jv_md_loss and jv_md_band (25,100 cells alone) | 36,144 | 1 | at an earlier RTL, with jv_md_refmap only |
+| jv_md | jv_md_cand | jv_md_cand (candidate sample and reconstruction stores, 31 macros) | 22,832 | 1 | no |
+| jv_md | jv_md_decide | jv_md_decide with jv_md_frame (4 macros) | 18,078 | 1 | yes, 3.7 ps short of setup at WC |
+| jv_md | jv_md_count | jv_md_count with jv_md_lanes (JPEG bit counter) | 9,474 | 1 | yes |
+| jv_md | jv_md_guard | jv_md_guard (rate guard) | 9,254 | 1 | yes |
+| jv_md | jv_md_bits | jv_md_bits with jv_md_lanes (link candidates' bit count) | 8,386 | 1 | yes |
+| jv_md | jv_md_slice | jv_md_slice with jv_md_refmap, jv_md_loss and jv_md_band (25,100 cells alone) | 36,144 | 1 | no, with the earlier settings only |
 
-Logic that sits in a unit's top, or in a module of no layout, with its cells after synthesis with the parts as black boxes:
+The logic in a unit's top, which the unit's layout holds besides its parts, with its cells after synthesis with the parts as black boxes. The layout of jv_regs synthesizes its top and jv_regs_qt to 8,164 cells besides its 19 blocks (e5b9a17).
 
 | where | what | cells | commit |
 | --- | --- | --- | --- |
@@ -179,13 +217,13 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. make formal passed as a whole at 56a7961 in about 73 minutes (the guard's prove task 36 minutes, its check task 15), every task with a timeout. jv_md_decide changed after that commit, and its proof and cover tasks were run again alone at bb06bd1.
 - Two branch arms are not covered by the coverage suites: the wrap of the table-set identifier from 255 to 1 and the saturation of a histogram count, both reached in huff_sets, which is not among the coverage suites. The long suites are not part of the figure.
-- jv_mbuf, jv_sym and jv_pack were laid out at the JPEG-only commit ee8f690, and jv_md whole. The link mode has changed them since, and jv_md is now laid out by its parts. Their layouts at the current RTL are not finished.
-- make pnr does not pass as a whole. These modules have no finished layout at the current RTL: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col (below), jv_xfm_quant, jv_xfm_idct_col, jv_xfm_idct_row, jv_huff_hist, jv_huff_dht, jv_md_slice, jv_md_cand, jv_md_decide, jv_md_count, jv_md_guard and jv_md_bits. The summary fails on each of them as missing.
+- make pnr does not pass as a whole. These layouts have not been run with the final settings: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col, jv_xfm_quant, jv_xfm_idct_col, jv_xfm_idct_row, jv_md_slice, jv_md_cand, jv_huff_build, jv_huff_hist and jv_huff_dht, and every layout with blocks (jv_regs, jv_xfm, jv_md, jv_huff and jv_venc). jv_md_decide misses setup at WC by 3.7 ps. So no path across a part or unit boundary has yet been timed after layout, the logic in the unit tops and the glue of jv_venc have not been placed, and the power grid of the layouts with blocks has been checked only at the PDN step of jv_regs, where it reached all 19 blocks. The summary fails on each of them.
+- The best figures of the layouts that have not run with the final settings come from the settings before them (routing up to M7, halos of 2 um, every part at 40 percent), measured by make pnr-<layout> at the commit given: jv_xfm_col 33,847 cells, -10.8 ps setup at WC (fails), +58.9 ps hold at WC, +776.2 and +6.2 ps at BC (2be31db); jv_md_slice 45,201 cells, -17.6 ps (fails), +70.2, +518.6 and +4.0 ps (4d79008); jv_huff_build 26,239 cells, +113.6, +67.7, +827.9 and +4.2 ps (4d79008). jv_huff_hist and jv_huff_dht were stopped in detailed routing to free memory for other layouts, and jv_md_cand failed detailed placement in the clock-tree step (DPL-0036) both at 40 percent with 2 um halos and at 25 percent with 10 um halos. jv_mbuf, jv_sym and jv_pack were last laid out at the JPEG-only commit ee8f690, and jv_intra, jv_xfm_quant, jv_xfm_idct_col and jv_xfm_idct_row have never been laid out.
+- The setup misses of jv_xfm_col, jv_md_slice and jv_md_decide, and that of the jv_regs unit layout below, run from an input port through a chain of 10 to 25 hold buffers of about 30 ps each before any logic. The SDC lets an input change 40 ps after the ideal clock edge, while the layout's flops see a propagated clock of 200 to 300 ps, so hold repair delays every input bit by about that much, and the delay comes out of the setup budget of the same path. A minimum input delay that includes the clock insertion of the driving layout would remove those chains. It changes the SDC and so every layout's stamp, and is left for review as a timing exception.
+- The unit layout of jv_regs was run three times with its parts as macros. At 40 percent utilization with 2 um halos, detailed placement found no site for 23 output buffers next to macros at the core edge (DPL-0036), and at 25 percent for 30 hold buffers in the clock-tree step. With 10 um halos it placed, built its clock tree and routed globally with -35.5 ps of setup slack at WC on estimated parasitics (worst path from rcp_rd_col_i through hold buffers into a reciprocal part), and detailed routing was stopped by the kernel at 19.5 GB, out of the machine's 23 GB, while another layout ran. These runs were made with the earlier power grid, which left the blocks' power pins unconnected.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
 - jv_intra had 41,149 cells after synthesis alone, past the 40,000-cell limit, and its first layout, at 40 percent utilization, was stopped in detailed routing after 2 hours 16 minutes with 9,134 violations and 13.9 GB of memory. Its source beats now sit in a macro, which leaves 29,444 cells, and it is laid out whole. jv_md_cand held its sample and reconstruction stores in flops with several read ports each (140,708 cells) and now holds them in 31 macros (22,832 cells). Neither is laid out yet at this RTL.
-- jv_xfm_col's first layout at 2af8987 (32,914 cells) routed with no violation and met hold at both corners and setup at BC, but missed setup at WC by 274.5 ps. The worst path ran from the last register of the column pass (odd_pair_q) through the final sum, rounding and shift, a carry chain of MAJ cells, to data_o, which has 30 percent of the cycle as its output budget (1,682.6 ps arrival against 1,408.1 ps required). The column pass is now jv_xfm_col, jv_xfm_row at the column widths with a register on its output, and jv_xfm feeds the quantizer from that register in place of its own coefficient register, with the reciprocal reads unchanged, so the transform's latency stays at 12 cycles. The row pass, which meets the budget with +50.9 ps, is jv_xfm_row alone as before, and its netlist and layout are unchanged. Timed before placement after the flow's synthesis of the part alone, the column pass had -46.8 ps at WC on the same path before the change and has +428.5 ps after it (31,602 cells), where the worst path runs from data_i into the first butterfly, the final sum into the output register has +552.1 ps and data_o +1,308.7 ps. Its layout at this RTL is still to be run.
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
-- jv_huff_tbl failed its first layout at 40 percent utilization in the power grid (PDN-0179, no channel between the 14 fakeram_64x22 macros), and it is laid out at 20 percent.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
 - make gatesim ran on the make synth netlist of 2be31db, with the testbench of 48f4684, whose RTL gives the same netlist. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 18 cycles per second in Icarus.
