@@ -226,7 +226,7 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - jv_regs_qt (45,341 cells after synthesis at ee8f690, more at bdd52e7) is laid out as its jv_ram_1r1w shapes, not whole. The reciprocal table is eight 32 x 21 arrays, 672 bits each, below the 4,096-bit flop limit. It is kept as flops only because a column read needs all eight rows (168 bits) in one cycle. At bdd52e7 the column copies of the quantization entries (eight 32 x 8 arrays) follow the same pattern. Both are candidates for the RAM wrappers, for example a fakeregfile_32x46 for each row.
 - Hold slack of the whole block is negative before clock-tree synthesis. The laid-out units close hold, and the others are not known until layout.
 - jv_xfm takes about 145,500 cells on its own after synthesis with the inverse transform (forward and inverse constant multipliers and 8 quantizer multipliers), the largest unit, with +282 ps of setup slack at the slow corner before placement.
-- make gatesim ran on the make synth netlist of 2be31db, with the testbench of 48f4684, whose RTL gives the same netlist. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 18 cycles per second in Icarus.
+- make gatesim ran on the make synth netlist of 2be31db, with the testbench of 48f4684, whose RTL differs from 2be31db only by the move of the transform weights. The gate-level link pair runs without table build, fallback MB, backpressure or error responses, at about 18 cycles per second in Icarus.
 - Mutant M026 (the reset value of a line-buffer flag in jv_intra) cannot be caught, because the flag is cleared before it is first read. It is waived with a SymbiYosys proof from reset, since eqy starts from any state. Two rows, M015 and M018, sit in assertion code, and their kills are the mutated assertion firing. M027's line in jv_intra is gone with the source store's move into a macro, so the row left the table and M031 was drawn from jv_intra in its place, as the control row of a draw of two.
 - Three backdoor tests of the RAM wrappers are skipped in the ASAP7 macro builds, because the macro models hold no `mem_q` array.
 - ffmpeg accepts some truncated frames, so it is a weak check. libjpeg-turbo and the model's decoder are the strict ones.
