@@ -130,10 +130,10 @@ The figures below are slack on extracted parasitics, measured by make pnr-<layou
 
 | layout | unit | cells | macros | router DRC | unrouted nets | setup WC | hold WC | setup BC | hold BC | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jv_mbuf | jv_mbuf | not laid out with the final settings | | | | | | | | |
+| jv_mbuf | jv_mbuf | 5,599 | 4 | 0 | 0 | +263.5 ps | +70.6 ps | +617.3 ps | +6.0 ps | 9b85ef3 |
 | jv_recw | jv_recw | 10,291 | 2 | 0 | 0 | +369.5 ps | +99.1 ps | +593.9 ps | +19.8 ps | 21e0519 |
 | jv_sym | jv_sym | not laid out with the final settings | | | | | | | | |
-| jv_pack | jv_pack | not laid out with the final settings | | | | | | | | |
+| jv_pack | jv_pack | 24,383 | 0 | 0 | 0 | +45.4 ps | +58.0 ps | +438.8 ps | +6.8 ps | 9b85ef3 |
 | jv_intra | jv_intra | not laid out with the final settings | | | | | | | | |
 | jv_regs_div | jv_regs | 347 | 0 | 0 | 0 | +987.9 ps | +45.5 ps | +1,223.0 ps | +8.3 ps | 21e0519 |
 | jv_regs_qt_rcp | jv_regs | 4,490 | 0 | 0 | 0 | +839.2 ps | +52.8 ps | +1,114.5 ps | +9.8 ps | 21e0519 |
@@ -217,8 +217,8 @@ The cell counts of the layouts are the logic cells of the routed layout, buffers
 - The link-mode cycle and latency figures are measured on small frames under make test and on a 1920x1080 pair under make test-long, with no error or backpressure in the measured frames.
 - make formal (outside CI) proves by bounded model checking that the packer loses no bit (depth 16), that the canonical assignment gives prefix-free codes (depth 20, one whole build) and that the rate guard keeps every JPEG slice within its budget, for frames of up to three MCU columns and two rows and the first three MCUs of a slice (depth 40 with free timing, 48 with the earliest timing). The same bounded runs check the fallback bounds F of the current and the default set and the frame-start verdict in the link mode. It proves by k-induction at depth 4 that the reference map and the region checks are exact, for frames of up to 136 MB rows, any vertical vector and any marks, and that every link MB keeps U + b + (n - 1) F within BUDGET - 135 bits, so that no link slice exceeds its budget, for frames of up to three MB columns and three rows, with F of the slice's table set and every candidate bit count free up to its bound. The link budget proof takes F and the verdict from the guard, which the bounded guard runs check. The link proofs read jv_md_refmap and jv_md_decide without their own assertions, because Yosys reads no multi-cycle assertion, and prove the bound checkers instead, whose helper invariants name internal signals of jv_md_decide and jv_md_frame. An 8 x 8 MB run of the budget proof did not finish in 50 minutes. Larger frames are left to simulation, where both checkers are bound into md_link and every top-level suite. make formal passed as a whole at 56a7961 in about 73 minutes (the guard's prove task 36 minutes, its check task 15), every task with a timeout. jv_md_decide changed after that commit, and its proof and cover tasks were run again alone at bb06bd1.
 - Two branch arms are not covered by the coverage suites: the wrap of the table-set identifier from 255 to 1 and the saturation of a histogram count, both reached in huff_sets, which is not among the coverage suites. The long suites are not part of the figure.
-- make pnr does not pass as a whole. These layouts have not been run with the final settings: jv_mbuf, jv_sym, jv_pack, jv_intra, jv_xfm_col, jv_xfm_quant, jv_xfm_idct_col, jv_xfm_idct_row, jv_md_slice, jv_md_cand, jv_huff_build, jv_huff_hist and jv_huff_dht, and every layout with blocks (jv_regs, jv_xfm, jv_md, jv_huff and jv_venc). jv_md_decide misses setup at WC by 3.7 ps. So no path across a part or unit boundary has yet been timed after layout, the logic in the unit tops and the glue of jv_venc have not been placed, and the power grid of the layouts with blocks has been checked only at the PDN step of jv_regs, where it reached all 19 blocks. The summary fails on each of them.
-- The best figures of the layouts that have not run with the final settings come from the settings before them (routing up to M7, halos of 2 um, every part at 40 percent), measured by make pnr-<layout> at the commit given: jv_xfm_col 33,847 cells, -10.8 ps setup at WC (fails), +58.9 ps hold at WC, +776.2 and +6.2 ps at BC (2be31db); jv_md_slice 45,201 cells, -17.6 ps (fails), +70.2, +518.6 and +4.0 ps (4d79008); jv_huff_build 26,239 cells, +113.6, +67.7, +827.9 and +4.2 ps (4d79008). jv_huff_hist and jv_huff_dht were stopped in detailed routing to free memory for other layouts, and jv_md_cand failed detailed placement in the clock-tree step (DPL-0036) both at 40 percent with 2 um halos and at 25 percent with 10 um halos. jv_mbuf, jv_sym and jv_pack were last laid out at the JPEG-only commit ee8f690, and jv_intra, jv_xfm_quant, jv_xfm_idct_col and jv_xfm_idct_row have never been laid out.
+- make pnr does not pass as a whole. These layouts have not been run with the final settings: jv_sym, jv_intra, jv_xfm_col, jv_xfm_quant, jv_xfm_idct_col, jv_xfm_idct_row, jv_md_slice, jv_md_cand, jv_huff_build, jv_huff_hist and jv_huff_dht, and every layout with blocks (jv_regs, jv_xfm, jv_md, jv_huff and jv_venc). jv_md_decide misses setup at WC by 3.7 ps. So no path across a part or unit boundary has yet been timed after layout, the logic in the unit tops and the glue of jv_venc have not been placed, and the power grid of the layouts with blocks has been checked only at the PDN step of jv_regs, where it reached all 19 blocks. The summary fails on each of them.
+- The best figures of the layouts that have not run with the final settings come from the settings before them (routing up to M7, halos of 2 um, every part at 40 percent), measured by make pnr-<layout> at the commit given: jv_xfm_col 33,847 cells, -10.8 ps setup at WC (fails), +58.9 ps hold at WC, +776.2 and +6.2 ps at BC (2be31db); jv_md_slice 45,201 cells, -17.6 ps (fails), +70.2, +518.6 and +4.0 ps (4d79008); jv_huff_build 26,239 cells, +113.6, +67.7, +827.9 and +4.2 ps (4d79008). jv_huff_hist and jv_huff_dht were stopped in detailed routing to free memory for other layouts, and jv_md_cand failed detailed placement in the clock-tree step (DPL-0036) both at 40 percent with 2 um halos and at 25 percent with 10 um halos. jv_sym was last laid out at the JPEG-only commit ee8f690, and jv_intra, jv_xfm_quant, jv_xfm_idct_col and jv_xfm_idct_row have never been laid out.
 - The setup misses of jv_xfm_col, jv_md_slice and jv_md_decide, and that of the jv_regs unit layout below, run from an input port through a chain of 10 to 25 hold buffers of about 30 ps each before any logic. The SDC lets an input change 40 ps after the ideal clock edge, while the layout's flops see a propagated clock of 200 to 300 ps, so hold repair delays every input bit by about that much, and the delay comes out of the setup budget of the same path. A minimum input delay that includes the clock insertion of the driving layout would remove those chains. It changes the SDC and so every layout's stamp, and is left for review as a timing exception.
 - The unit layout of jv_regs was run three times with its parts as macros. At 40 percent utilization with 2 um halos, detailed placement found no site for 23 output buffers next to macros at the core edge (DPL-0036), and at 25 percent for 30 hold buffers in the clock-tree step. With 10 um halos it placed, built its clock tree and routed globally with -35.5 ps of setup slack at WC on estimated parasitics (worst path from rcp_rd_col_i through hold buffers into a reciprocal part), and detailed routing was stopped by the kernel at 19.5 GB, out of the machine's 23 GB, while another layout ran. These runs were made with the earlier power grid, which left the blocks' power pins unconnected.
 - jv_huff_len keeps each lane's copy of each half of the length table in a fakeregfile_64x64, eight lengths to a 40-bit word, and a builder write merges its length into the word one cycle later. This relies on the builder writing only the back half, which an assertion checks.
