@@ -15,15 +15,9 @@ ORFS = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) 
 # as macros.
 PNR_UNITS ?= jv_mbuf jv_recw jv_sym jv_pack jv_intra
 PNR_SPLIT ?= jv_regs jv_xfm jv_md jv_huff
-# the blocks of each layout, in the order of JV_BLOCKS_<layout> in syn/config.mk
-# jv_regs_qt is laid out as its shapes of jv_ram_1r1w, each once for all its copies
-PNR_BLOCKS_jv_regs = jv_regs_div jv_regs_qt_rcp jv_regs_qt_qcol jv_regs_qt_q
-PNR_BLOCKS_jv_xfm = jv_xfm_row jv_xfm_col jv_xfm_quant jv_xfm_dequant jv_xfm_idct_col \
-  jv_xfm_idct_row
-PNR_BLOCKS_jv_md = jv_md_slice jv_md_bits jv_md_guard jv_md_count jv_md_decide jv_md_cand
-PNR_BLOCKS_jv_huff = jv_huff_tbl jv_huff_rom jv_huff_len jv_huff_build jv_huff_hist jv_huff_dht
-PNR_BLOCKS_jv_venc = $(PNR_UNITS) $(PNR_SPLIT)
-PNR_MODULES ?= $(PNR_UNITS) $(foreach unit,$(PNR_SPLIT),$(PNR_BLOCKS_$(unit)) $(unit)) jv_venc
+# the blocks of each layout with blocks, JV_BLOCKS_<layout>, from the config's own tree
+include $(dir $(CONFIG))blocks.mk
+PNR_MODULES ?= $(PNR_UNITS) $(foreach unit,$(PNR_SPLIT),$(JV_BLOCKS_$(unit)) $(unit)) jv_venc
 # parts past 40,000 cells that wait for a restructure (README, known issues): not laid out,
 # and the summary fails on them as missing
 PNR_WAITING ?=
@@ -36,8 +30,8 @@ ORFS_SCRATCH = $(MAKE) -C $(PNR_DIR)/$*.synth -f $(FLOW_HOME)/Makefile WORK_HOME
   JV_LAYOUT=$* NUM_CORES=$(NUM_CORES)
 STAMP = $(PYTHON) $(REPO)/tools/pnr_stamp.py --flow $(FLOW_HOME)
 # a layout with blocks also checks that its grid reaches every block's power pins
-WITH_BLOCKS = $(foreach layout,$(PNR_MODULES),$(if $(PNR_BLOCKS_$(layout)),$(layout)))
-POWER_CHECK = $(if $(PNR_BLOCKS_$*),--power-script $(REPO)/syn/pnr_power.tcl)
+WITH_BLOCKS = $(foreach layout,$(PNR_MODULES),$(if $(JV_BLOCKS_$(layout)),$(layout)))
+POWER_CHECK = $(if $(JV_BLOCKS_$*),--power-script $(REPO)/syn/pnr_power.tcl)
 REPORT = $(PYTHON) $(REPO)/tools/pnr_report.py $(addprefix --with-blocks ,$(WITH_BLOCKS))
 
 .PHONY: synth pnr pnr-report
@@ -80,15 +74,9 @@ pnr-%:
 	*) exit 1 ;; \
 	esac
 
-# a layout with blocks runs after each block's layout and abstract, and only while the
-# config names the same blocks
-$(foreach layout,$(PNR_SPLIT) jv_venc,$(eval pnr-$(layout): blocks-$(layout) \
-  $(addprefix pnr-,$(PNR_BLOCKS_$(layout))) $(addprefix abstract-,$(PNR_BLOCKS_$(layout)))))
-
-blocks-%:
-	$(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) \
-	  WORK_HOME=$(PNR_DIR)/$* JV_LAYOUT=$* print-JV_BLOCKS | grep -qx 'JV_BLOCKS: $(strip $(PNR_BLOCKS_$*))' || \
-	  { echo "FAIL: the config does not lay out $* with $(strip $(PNR_BLOCKS_$*))"; exit 1; }
+# a layout with blocks runs after each block's layout and abstract
+$(foreach layout,$(PNR_SPLIT) jv_venc,$(eval pnr-$(layout): \
+  $(addprefix pnr-,$(JV_BLOCKS_$(layout))) $(addprefix abstract-,$(JV_BLOCKS_$(layout)))))
 
 # the abstract of a finished layout, its macro and a timing model at each corner (the flow's
 # generate_abstract), renamed after the layout where the layout is a module at given
@@ -115,6 +103,6 @@ pnr-stamp-%:
 	  { echo "FAIL: $(LAYOUT_SOURCE) does not lay out $* by that name"; exit 1; }
 	$(ORFS_SCRATCH) DESIGN_CONFIG=$(LAYOUT_SOURCE)/syn/config.mk synth
 	$(STAMP) --config $(LAYOUT_SOURCE)/syn/config.mk --check-script $(LAYOUT_SOURCE)/syn/pnr_check.tcl \
-	  $(if $(PNR_BLOCKS_$*),--power-script $(LAYOUT_SOURCE)/syn/pnr_power.tcl) \
+	  $(if $(JV_BLOCKS_$*),--power-script $(LAYOUT_SOURCE)/syn/pnr_power.tcl) \
 	  write $(PNR_DIR)/$* $(PNR_DIR)/$*.synth
 	rm -rf $(PNR_DIR)/$*.synth

@@ -103,7 +103,7 @@ make lint elab test mutants
 
 The synthesis figures are from make synth at 480 MHz (2,083 ps) at commit 2be31db. The RTL has changed since only by moving the transform weights into jv_xfm_pkg, which gave the same netlists for the two parts compared, jv_xfm_row and jv_xfm_idct at the widths of the inverse column pass. The worst setup path at WC runs from apb_psel_i, with its input budget of 30 percent of the cycle, into an event counter of jv_regs, and the next ones in the products of jv_xfm's inverse row pass. Before recovery, the stores of jv_md_cand and jv_intra in macros and the later changes, the block had 556,818 cells and 61 macros with +183.7 ps at WC (2af8987). Hold slack is taken with an ideal clock before clock-tree synthesis, and reset paths are not timed because resets are not yet buffered.
 
-make pnr lays the block out in three levels, because the synthesized design has about 466,000 cells. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells, so each of their parts is laid out alone, below 40,000 cells, and the unit is then laid out with its parts as macros. The block is laid out last with its nine units as macros. Every cell is in exactly one layout: a part's cells in the part's own, the logic in a unit's top (jv_regs_qt, jv_xfm_inverse, jv_md_link and jv_md_feed included) in the unit's, and the glue of jv_venc in the block's. A part is named by its layout (syn/config.mk, JV_BLOCKS_<unit>). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the inverse column pass of jv_xfm is jv_xfm_idct at its widths), and jv_regs_qt's copies of jv_ram_1r1w are laid out once for each shape.
+make pnr lays the block out in three levels, because the synthesized design has about 466,000 cells. jv_mbuf, jv_recw, jv_sym, jv_pack and jv_intra are laid out whole. jv_regs, jv_xfm, jv_huff and jv_md are past 40,000 cells, so each of their parts is laid out alone, below 40,000 cells, and the unit is then laid out with its parts as macros. The block is laid out last with its nine units as macros. Every cell is in exactly one layout: a part's cells in the part's own, the logic in a unit's top (jv_regs_qt, jv_xfm_inverse, jv_md_link and jv_md_feed included) in the unit's, and the glue of jv_venc in the block's. A part is named by its layout (syn/blocks.mk, JV_BLOCKS_<unit>). Where a module is instantiated with other parameters than its defaults, the layout names the module and the parameters of that instance (the inverse column pass of jv_xfm is jv_xfm_idct at its widths), and jv_regs_qt's copies of jv_ram_1r1w are laid out once for each shape.
 
 Every layout runs through the stock OpenROAD flow from the same config (syn/config.mk, JV_LAYOUT naming the layout) and the same SDC as make synth, which gives every port of a layout the block's budgets of 30 percent of the cycle on each side. jv_huff_rom has no clock port and is timed against a virtual clock of the same period. A layout's rst_ni is the synchronized reset and is timed like any other input. Timing repair may add as many buffers as the layout has instances, because every input bit of a wide port needs hold buffers against the propagated clock. A layout is placed at 40 percent core utilization with macro halos of 2 um, repairs hold with a margin of 10 ps and routes up to M7, except where the table below says otherwise, each with its reason in syn/config.mk:
 
