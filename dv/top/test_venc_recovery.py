@@ -254,14 +254,8 @@ class StartCycleTest(SceneTest):
     width, height = 48, 48
 
     def toward_last_row(self):
-        columns, rows = mb_grid(self.width, self.height)
-        reference = self.reference_for(LinkSpec(self.width, self.height, None))
-        vectors = {(x, y): (0, 16 if y == rows - 2 else 0) for y in range(rows) for x in range(columns)}
-        planes = moved_source(reference, vectors, self.np_rng, noise=1)
-        spec = LinkSpec(self.width, self.height, planes, layout=self.layout, rows_per_slice=1, vrange=(16, 16),
-                        lambda_=64, vectors=vectors)
-        self.build_records(spec)
-        return spec
+        rows = mb_grid(self.width, self.height)[1]
+        return self.vector_spec(lambda x, y: (0, 16 if y == rows - 2 else 0))
 
     async def report_at(self, relative, label):
         """The start-of-frame header taken at edge h and the report transferred at edge h + relative."""

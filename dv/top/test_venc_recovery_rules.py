@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 
 from venc_agents import cycles_now
 from venc_env import EVENT_NAMES, regs
-from venc_link import LinkSpec, mb_grid, moved_source
+from venc_link import mb_grid
 from venc_recovery import (
     AGE_LIMIT,
     VERDICT_BOUND,
@@ -38,14 +38,7 @@ class ReportBound(SceneTest):
     first_row = 2
 
     def still_spec(self):
-        columns, rows = mb_grid(self.width, self.height)
-        reference = self.reference_for(LinkSpec(self.width, self.height, None))
-        vectors = {(x, y): (0, 0) for y in range(rows) for x in range(columns)}
-        planes = moved_source(reference, vectors, self.np_rng, noise=1)
-        spec = LinkSpec(self.width, self.height, planes, layout=self.layout, rows_per_slice=1, vrange=(16, 16),
-                        lambda_=64, vectors=vectors)
-        self.build_records(spec)
-        return spec
+        return self.vector_spec(lambda x, y: (0, 0))
 
     async def burst_frame(self, ahead, label):
         dut = self.dut

@@ -23,6 +23,7 @@ from venc_link import (
     layout_for,
     link_banks,
     mb_grid,
+    moved_source,
     prediction_rows,
 )
 from jv_model import link, link_decoder, link_receiver, records
@@ -766,6 +767,17 @@ class SceneTest(RecoveryTest):
         spec = LinkSpec(self.scene.width, self.scene.height, self.scene.frame(self.number), layout=self.layout,
                         **merged)
         self.number += 1
+        self.build_records(spec)
+        return spec
+
+    def vector_spec(self, vector_of):
+        """A frame of one-row slices moved from the written reference by vector_of(x, y)."""
+        columns, rows = mb_grid(self.width, self.height)
+        reference = self.reference_for(LinkSpec(self.width, self.height, None))
+        vectors = {(x, y): vector_of(x, y) for y in range(rows) for x in range(columns)}
+        planes = moved_source(reference, vectors, self.np_rng, noise=1)
+        spec = LinkSpec(self.width, self.height, planes, layout=self.layout, rows_per_slice=1, vrange=(16, 16),
+                        lambda_=64, vectors=vectors)
         self.build_records(spec)
         return spec
 
